@@ -1,0 +1,8 @@
+// =============================================================================
+// lps_lint.vlt : Verilator lint waivers
+// =============================================================================
+`verilator_config
+
+// Assertions use rst_n in disable iff, which Verilator reports as a second,
+// synchronous use of the asynchronous reset. No logic is involved.
+lint_off -rule SYNCASYNCNET
