@@ -15,7 +15,7 @@ TEST_TARGETS :=
 .PHONY: all lint elab test clean
 all: lint elab test
 
-include dv/*.mk
+include $(wildcard dv/*.mk)
 
 # -----------------------------------------------------------------------------
 # lint
@@ -33,8 +33,12 @@ lint-%:
 
 elab: $(addprefix elab-,$(BUILDS))
 
+SLANG_DRIVE := -Wunassigned-variable -Wundriven-port \
+               -Werror=unassigned-variable -Werror=undriven-port
+
 elab-%:
 	mkdir -p $(BUILD)/elab
+	$(SLANG) --quiet $(SLANG_DRIVE) -f rtl/lps_$*.f --top lps_$*_top
 	$(YOSYS) -q -l $(BUILD)/elab/$*.log -c syn/elab.tcl -- lps_$* $(BUILD)/elab
 
 # -----------------------------------------------------------------------------
@@ -42,6 +46,7 @@ elab-%:
 # -----------------------------------------------------------------------------
 
 test: $(TEST_TARGETS)
+	@test -n "$(TEST_TARGETS)" || { echo "test: no test targets"; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

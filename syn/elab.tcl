@@ -1,0 +1,22 @@
+# =============================================================================
+# elab.tcl : whole-design elaboration and structural checks
+# =============================================================================
+# Usage: yosys -c syn/elab.tcl -- <top> <build dir>
+
+set top      [lindex $argv 0]
+set work_dir [lindex $argv 1]
+
+# read and elaborate
+yosys read_slang -D SYNTHESIS -f rtl/${top}.f --top ${top}_top
+yosys hierarchy -check -top ${top}_top
+yosys proc
+yosys flatten
+yosys opt_clean
+
+# no latches
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+
+# no undriven or multiply driven nets, no combinational loops
+yosys check -assert -noinit
+
+yosys tee -o ${work_dir}/${top}_stat.txt stat -top ${top}_top
