@@ -1,0 +1,251 @@
+// =============================================================================
+// lps_csr.sv : APB4 register file and core crossing
+// =============================================================================
+
+module lps_csr
+  import lps_pkg::*;
+#(
+    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
+    localparam int unsigned P = CFG.ports,
+    localparam int unsigned C = CFG.classes
+) (
+    input  logic                                               pclk,
+    input  logic                                               presetn,
+    input  logic                                               psel,
+    input  logic                                               penable,
+    input  logic                                               pwrite,
+    input  logic             [      13:0]                      paddr,
+    input  logic             [      31:0]                      pwdata,
+    input  logic             [       3:0]                      pstrb,
+    input  logic             [       2:0]                      pprot,
+    output logic             [      31:0]                      prdata,
+    output logic                                               pready,
+    output logic                                               pslverr,
+    output logic                                               irq,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    output lps_global_cfg_t                                    global_cfg,
+    output lps_port_cfg_t    [     P-1:0]                      port_cfg,
+    input  lps_port_status_t [     P-1:0]                      port_status,
+    input  lps_port_events_t [     P-1:0]                      port_events,
+    input  logic                                               rtt_pending,
+    input  logic             [SLOT_W-1:0]                      slot,
+    input  logic             [     P-1:0][C-1:0][CREDIT_W-1:0] credit,
+    output lps_img_rd_req_t                                    img_rd_req,
+    input  lps_img_rd_rsp_t                                    img_rd_rsp
+);
+
+  localparam int unsigned LANES = 3;
+
+  // ===========================================================================
+  // Core reset and handshake synchronizers
+  // ===========================================================================
+
+  // The request flop and the pclk copies of the core state are reset by rst_n,
+  // not presetn. A request outstanding at an APB reset is then completed by
+  // the core and released before the next access starts.
+
+  logic core_up;
+  logic ack;
+  logic ack_seen;
+  logic irq_level;
+
+  lps_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_core_up_sync (
+      .clk  (pclk),
+      .rst_n(rst_n),
+      .d    (1'b1),
+      .q    (core_up)
+  );
+
+  lps_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_ack_sync (
+      .clk  (pclk),
+      .rst_n(rst_n),
+      .d    (ack),
+      .q    (ack_seen)
+  );
+
+  lps_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_irq_sync (
+      .clk  (pclk),
+      .rst_n(presetn),
+      .d    (irq_level),
+      .q    (irq)
+  );
+
+  // ===========================================================================
+  // Request and held access
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    APB_IDLE = 2'd0,
+    APB_WAIT = 2'd1,
+    APB_DONE = 2'd2
+  } apb_state_e;
+
+  apb_state_e               apb_state;
+  logic                     request;
+  logic                     start;
+  logic       [       13:0] access_addr;
+  logic                     access_write;
+  logic       [LANES*8-1:0] access_wdata;
+  logic       [  LANES-1:0] access_strb;
+  logic       [       31:0] response_rdata;
+  logic                     response_err;
+  logic                     unused_lane;
+
+  assign start = (apb_state == APB_IDLE) && psel && core_up && !request && !ack_seen;
+
+  always_ff @(posedge pclk or negedge rst_n) begin
+    if (!rst_n) begin
+      request <= 1'b0;
+    end else if (!core_up || ack_seen) begin
+      request <= 1'b0;
+    end else if (start) begin
+      request <= 1'b1;
+    end
+  end
+
+  // Held operands carry no reset because the core reads them only while the
+  // request is up, and they must survive an APB reset for the same reason.
+  always_ff @(posedge pclk) begin
+    if (start) begin
+      access_addr  <= paddr;
+      access_write <= pwrite;
+      access_wdata <= pwdata[LANES*8-1:0];
+      access_strb  <= pstrb[LANES-1:0];
+    end
+  end
+
+  // byte lane 3 holds no writable field, and pprot is ignored
+  assign unused_lane = ^{pwdata[31:LANES*8], pstrb[3:LANES], pprot};
+
+  // ===========================================================================
+  // Access state machine
+  // ===========================================================================
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      apb_state <= APB_IDLE;
+      pready    <= 1'b0;
+      pslverr   <= 1'b0;
+      prdata    <= '0;
+    end else begin
+      case (apb_state)
+        APB_IDLE: begin
+          if (psel && !core_up) begin
+            apb_state <= APB_DONE;
+            pready    <= 1'b1;
+            pslverr   <= 1'b1;
+            prdata    <= '0;
+          end else if (start) begin
+            apb_state <= APB_WAIT;
+          end
+        end
+        APB_WAIT: begin
+          if (!core_up) begin
+            apb_state <= APB_DONE;
+            pready    <= 1'b1;
+            pslverr   <= 1'b1;
+            prdata    <= '0;
+          end else if (ack_seen) begin
+            apb_state <= APB_DONE;
+            pready    <= 1'b1;
+            pslverr   <= response_err;
+            prdata    <= response_rdata;
+          end
+        end
+        default: begin
+          apb_state <= APB_IDLE;
+          pready    <= 1'b0;
+          pslverr   <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Core-domain registers
+  // ===========================================================================
+
+  lps_csr_core #(
+      .CFG(CFG)
+  ) u_core (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (request),
+      .access_addr   (access_addr),
+      .access_write  (access_write),
+      .access_wdata  (access_wdata),
+      .access_strb   (access_strb),
+      .ack           (ack),
+      .response_rdata(response_rdata),
+      .response_err  (response_err),
+      .irq_level     (irq_level),
+      .global_cfg    (global_cfg),
+      .port_cfg      (port_cfg),
+      .port_status   (port_status),
+      .port_events   (port_events),
+      .rtt_pending   (rtt_pending),
+      .slot          (slot),
+      .credit        (credit),
+      .img_rd_req    (img_rd_req),
+      .img_rd_rsp    (img_rd_rsp)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  logic [50:0] apb_operands;
+  logic [41:0] held_operands;
+  logic        apb_setup;
+  logic        apb_access;
+  logic        apb_pending;
+
+  assign apb_operands  = {paddr, pwrite, pwrite ? {pwdata, pstrb} : 36'd0};
+  assign held_operands = {access_addr, access_write, access_wdata, access_strb};
+  assign apb_setup     = psel && !penable;
+  assign apb_access    = psel && penable;
+  assign apb_pending   = psel && !(penable && pready);
+
+  default clocking @(posedge pclk);
+  endclocking
+
+  a_apb_enable_needs_select :
+  assert property (disable iff (!presetn) penable |-> psel);
+
+  a_apb_setup_one_cycle :
+  assert property (disable iff (!presetn) apb_setup |=> apb_access);
+
+  a_apb_access_after_setup :
+  assert property (disable iff (!presetn) apb_access |-> $past(psel));
+
+  a_apb_stable :
+  assert property (disable iff (!presetn) apb_pending |=> $stable(apb_operands));
+
+  a_apb_ready_in_access :
+  assert property (disable iff (!presetn) pready |-> apb_access);
+
+  a_apb_ready_single :
+  assert property (disable iff (!presetn) pready |=> !pready);
+
+  a_request_until_ack :
+  assert property (disable iff (!rst_n) (request && !ack_seen && core_up) |=> request);
+
+  a_request_after_release :
+  assert property (disable iff (!rst_n) $rose(request) |-> !$past(ack_seen));
+
+  a_operands_stable :
+  assert property (disable iff (!rst_n) request ##1 request |-> $stable(held_operands));
+`endif
+
+endmodule
