@@ -4,6 +4,7 @@
 #pragma once
 
 #include <array>
+#include <cstddef>
 #include <memory>
 #include <cstdint>
 #include <vector>
@@ -34,10 +35,72 @@ struct Xbar {
 };
 
 // ---------------------------------------------------------------------------
+// Control words
+// ---------------------------------------------------------------------------
+
+// CRC-16 CCITT, polynomial 0x1021, initial 0xFFFF, MSB first
+uint16_t crc16_bytes(const uint8_t* data, std::size_t length);
+uint16_t crc16(uint64_t word);                  // over bits 63:16
+uint64_t seal(uint64_t word);                   // bits 15:0 replaced by the CRC
+bool crc_ok(uint64_t word);
+
+struct Arrival {
+  int out_port = 0;
+  int tclass = 0;
+};
+
+struct IngressWord {
+  int seq = 0;
+  int arr_count = 0;
+  Arrival arr0;
+  Arrival arr1;
+  int snap_count = 0;
+  int status = 0;
+  int egress_fc = 0;                            // IQ64: bit 0 is XOFF
+  bool egress_empty = false;
+  bool marker_echo = false;
+
+  uint64_t pack() const;                        // sealed
+  static IngressWord unpack(uint64_t word);
+};
+
+struct GrantField {
+  bool valid = false;
+  int out_port = 0;
+  int tclass = 0;
+};
+
+struct GrantWord {
+  int seq = 0;
+  bool marker = false;
+  GrantField a;
+  GrantField b;
+
+  uint64_t pack() const;                        // sealed
+  static GrantWord unpack(uint64_t word);
+};
+
+// Port events, in the order of the CNT_* registers
+enum Event : int {
+  EVENT_CRC,
+  EVENT_RANGE,
+  EVENT_SEQ,
+  EVENT_LINK_DOWN,
+  EVENT_MISSED,
+  EVENT_AMBIGUOUS,
+  EVENT_FORCED_DOWN,
+  EVENT_RTT_ERR,
+  EVENT_COUNT
+};
+
+// ---------------------------------------------------------------------------
 // Model
 // ---------------------------------------------------------------------------
 class Model {
  public:
+  // Starts from the core reset state (R = 64, pointers, deficits and credits
+  // at their reset values) and then takes cfg as a register write, so an
+  // rtt_max other than 64 is a pending change of R.
   explicit Model(const ModelConfig& cfg);
 
   // New controls, in effect from the next step().
@@ -65,6 +128,23 @@ class Model {
   // as (input, output, class), for invariant checks
   struct Grant { int engine, in_port, out_port, tclass; };
   const std::vector<Grant>& last_commits() const;
+
+  // Register view
+  bool r_pending() const;                       // CTRL.r_pending
+  int rtt_applied() const;                      // R in effect
+  bool xoff(int port) const;
+  int credit(int out_port, int tclass) const;
+  int audit(int out_port, int tclass) const;    // lps_audit_state_e value
+  int counter(int port, Event event) const;     // CNT_* value
+  void clear_counter(int port, Event event);
+  uint32_t irq_status() const;                  // IRQ_STATUS bits
+  void clear_irq(uint32_t bits);                // write one to clear
+
+  // Scheduler state
+  int deficit(int out_port, int tclass) const;
+  int grant_pointer(int engine, int out_port) const;
+  int accept_pointer(int engine, int in_port) const;
+  int queue_words(int in_port) const;           // operation queue occupancy
 
  private:
   struct Impl;

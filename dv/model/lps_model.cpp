@@ -1,0 +1,1078 @@
+// =============================================================================
+// lps_model.cpp : slot-level reference model of the scheduler
+// =============================================================================
+#include "lps_model.h"
+
+#include <algorithm>
+#include <deque>
+#include <stdexcept>
+
+namespace lps {
+
+namespace {
+
+// =============================================================================
+// Constants
+// =============================================================================
+
+constexpr int kLatency       = 2;                  // L
+constexpr int kResetRtt      = 64;                 // CTRL.R after reset
+constexpr int kHoldSlots     = 64;
+constexpr int kMarkerRetry   = 128;
+constexpr int kRingDepth     = 128;
+constexpr int kAgeLimit      = 120;
+constexpr int kRingPositions = 128;
+constexpr int kSuspectWords  = 256;
+constexpr int kQueueWords    = 8;
+constexpr int kWindowOps     = 6;
+constexpr int kWindowRes     = 4;
+constexpr int kHalfWindowOps = 3;
+constexpr int kRttSpan       = 63;
+constexpr int kCountMax      = 511;
+constexpr int kQuietSlots    = 64 + kLatency + 64;
+constexpr int kAuditSlots    = 2 * 64 + kLatency;
+constexpr int kHistory       = 128;                // matchings kept per engine
+constexpr int kVoqs          = 256;                // {output, class} per input
+constexpr int kCounterMax    = 0xFFFF;
+
+enum LinkState : int {
+  LINK_DOWN    = 0,
+  LINK_TRAIN   = 1,
+  LINK_MARKER  = 2,
+  LINK_UP      = 3,
+  LINK_RTT_ERR = 4
+};
+
+enum AuditState : int {
+  AUDIT_IDLE  = 0,
+  AUDIT_MASK  = 1,
+  AUDIT_EMPTY = 2
+};
+
+enum IrqBit : uint32_t {
+  IRQ_LINK_DOWN   = 1u << 0,
+  IRQ_FORCED_DOWN = 1u << 1,
+  IRQ_RTT_ERR     = 1u << 2
+};
+
+// =============================================================================
+// Helpers
+// =============================================================================
+
+inline uint64_t bit(int index) { return uint64_t{1} << index; }
+
+inline int field(uint64_t word, int low, int width) {
+  return static_cast<int>((word >> low) & ((uint64_t{1} << width) - 1));
+}
+
+inline int seq8(int64_t value) { return static_cast<int>(value & 255); }
+
+// first set bit at or after start, wrapping
+inline int pick(uint64_t candidates, int start) {
+  uint64_t upper = candidates & (~uint64_t{0} << start);
+  return __builtin_ctzll(upper ? upper : candidates);
+}
+
+// 64 x 64 bit matrix transpose by block swaps, bit o of row i to bit i of row o
+void transpose(std::array<uint64_t, 64>& rows) {
+  uint64_t mask = 0x00000000FFFFFFFFull;
+  for (int width = 32; width; width >>= 1, mask ^= mask << width) {
+    for (int k = 0; k < 64; k = ((k | width) + 1) & ~width) {
+      uint64_t swap = ((rows[k] >> width) ^ rows[k | width]) & mask;
+      rows[k | width] ^= swap;
+      rows[k] ^= swap << width;
+    }
+  }
+}
+
+struct CrcTable {
+  std::array<uint16_t, 256> entry{};
+  CrcTable() {
+    for (int value = 0; value < 256; ++value) {
+      uint16_t crc = static_cast<uint16_t>(value << 8);
+      for (int step = 0; step < 8; ++step)
+        crc = static_cast<uint16_t>((crc & 0x8000) ? (crc << 1) ^ 0x1021 : crc << 1);
+      entry[value] = crc;
+    }
+  }
+};
+
+const CrcTable& crc_table() {
+  static const CrcTable table;
+  return table;
+}
+
+}  // namespace
+
+// =============================================================================
+// Control words
+// =============================================================================
+
+uint16_t crc16_bytes(const uint8_t* data, std::size_t length) {
+  const CrcTable& table = crc_table();
+  uint16_t crc = 0xFFFF;
+  for (std::size_t index = 0; index < length; ++index)
+    crc = static_cast<uint16_t>((crc << 8) ^ table.entry[((crc >> 8) ^ data[index]) & 0xFF]);
+  return crc;
+}
+
+uint16_t crc16(uint64_t word) {
+  uint8_t bytes[6];
+  for (int index = 0; index < 6; ++index)
+    bytes[index] = static_cast<uint8_t>(word >> (56 - 8 * index));
+  return crc16_bytes(bytes, 6);
+}
+
+uint64_t seal(uint64_t word) { return (word & ~uint64_t{0xFFFF}) | crc16(word); }
+
+bool crc_ok(uint64_t word) { return crc16(word) == (word & 0xFFFF); }
+
+uint64_t IngressWord::pack() const {
+  uint64_t word = 0;
+  word |= uint64_t(seq & 0xFF) << 56;
+  word |= uint64_t(arr_count & 0x3) << 54;
+  word |= uint64_t(arr0.out_port & 0x3F) << 48;
+  word |= uint64_t(arr0.tclass & 0x3) << 46;
+  word |= uint64_t(arr1.out_port & 0x3F) << 40;
+  word |= uint64_t(arr1.tclass & 0x3) << 38;
+  word |= uint64_t(snap_count & 0x1FF) << 29;
+  word |= uint64_t(status & 0x7) << 26;
+  word |= uint64_t(egress_fc & 0xFF) << 18;
+  word |= uint64_t(egress_empty) << 17;
+  word |= uint64_t(marker_echo) << 16;
+  return seal(word);
+}
+
+IngressWord IngressWord::unpack(uint64_t word) {
+  IngressWord fields;
+  fields.seq           = field(word, 56, 8);
+  fields.arr_count     = field(word, 54, 2);
+  fields.arr0.out_port = field(word, 48, 6);
+  fields.arr0.tclass   = field(word, 46, 2);
+  fields.arr1.out_port = field(word, 40, 6);
+  fields.arr1.tclass   = field(word, 38, 2);
+  fields.snap_count    = field(word, 29, 9);
+  fields.status        = field(word, 26, 3);
+  fields.egress_fc     = field(word, 18, 8);
+  fields.egress_empty  = field(word, 17, 1);
+  fields.marker_echo   = field(word, 16, 1);
+  return fields;
+}
+
+uint64_t GrantWord::pack() const {
+  uint64_t word = 0;
+  word |= uint64_t(seq & 0xFF) << 56;
+  word |= uint64_t(marker) << 55;
+  if (a.valid)
+    word |= (uint64_t{1} << 54) | (uint64_t(a.out_port & 0x3F) << 48) |
+            (uint64_t(a.tclass & 0x3) << 46);
+  if (b.valid)
+    word |= (uint64_t{1} << 45) | (uint64_t(b.out_port & 0x3F) << 39) |
+            (uint64_t(b.tclass & 0x3) << 37);
+  return seal(word);
+}
+
+GrantWord GrantWord::unpack(uint64_t word) {
+  GrantWord fields;
+  fields.seq        = field(word, 56, 8);
+  fields.marker     = field(word, 55, 1);
+  fields.a.valid    = field(word, 54, 1);
+  fields.a.out_port = field(word, 48, 6);
+  fields.a.tclass   = field(word, 46, 2);
+  fields.b.valid    = field(word, 45, 1);
+  fields.b.out_port = field(word, 39, 6);
+  fields.b.tclass   = field(word, 37, 2);
+  return fields;
+}
+
+// =============================================================================
+// Model state
+// =============================================================================
+
+struct Model::Impl {
+  // per-port link state machine
+  struct Link {
+    int state = LINK_DOWN;
+    int hold = 0;
+
+    int train_count = 0;
+    bool train_has_last = false;
+    int train_last = 0;
+
+    bool marker_request = false;
+    int64_t marker_slot = 0;
+    int marker_seq = 0;
+
+    int rtt = 0;
+    int delay = 0;
+    int next_position = 0;                      // first position not covered
+    int bad_count = 0;
+    int64_t bad_start = 0;
+    bool suspect = false;
+    int good_run = 0;
+    bool xoff = false;
+    bool went_down = false;
+  };
+
+  // operations of one accepted ingress word
+  struct QueuedWord {
+    int seq = 0;
+    int status = 0;
+    int res_first = 0;
+    int positions = 0;
+    int snap_count = 0;
+    int arr_count = 0;
+    Arrival arrival[2];
+    int next_op = 0;
+    int total_ops = 0;
+  };
+
+  struct RingEntry {
+    GrantField grant[2];
+  };
+
+  struct MatchingRecord {
+    int64_t slot = -1;
+    std::vector<GrantField> by_input;
+    std::vector<int> by_output;                 // input, or -1
+  };
+
+  struct Requests {
+    int64_t slot = 0;
+    bool diagonal = false;
+    int shift = 0;                              // k of a diagonal matching
+    std::vector<uint64_t> full;                 // [input] over outputs
+    std::vector<uint64_t> first;
+    std::vector<uint64_t> tier0;
+    std::vector<std::array<uint64_t, 4>> by_class;
+    std::array<uint64_t, 4> weighted_eligible{};  // [class] over outputs
+  };
+
+  struct Pair {
+    int in_port;
+    int out_port;
+    int tclass;
+    bool first_iteration;
+  };
+
+  // structure
+  int ports;
+  int classes;
+  int engines;
+  uint64_t all_ports;
+
+  // controls
+  ModelConfig cfg;
+  uint64_t enable_mask = 0;
+  uint64_t force_mask = 0;
+  std::vector<std::array<int, 4>> quantum;
+
+  // global state
+  int64_t slot = 0;
+  int rtt_applied = kResetRtt;
+  int quiet = 0;
+  uint32_t irq = 0;
+
+  std::vector<Link> links;
+  std::vector<std::array<int, EVENT_COUNT>> counters;
+
+  // image
+  std::vector<uint16_t> image;                  // [input][voq]
+  std::vector<uint16_t> inflight;
+  std::vector<std::array<uint64_t, 4>> nonempty;  // [input][class] over outputs
+
+  // operation queues and window
+  std::vector<std::deque<QueuedWord>> queues;
+  std::vector<int> window_ops;
+  std::vector<int> window_res;
+
+  // history rings
+  std::vector<std::array<RingEntry, kRingDepth>> ring;
+
+  // matching
+  std::array<std::vector<int>, 2> grant_ptr;
+  std::array<std::vector<int>, 2> accept_ptr;
+  std::vector<std::array<int, 4>> deficit;
+  std::array<std::vector<MatchingRecord>, 2> history;
+  Requests pending_b_requests;
+  std::vector<Pair> pending_b_pairs;
+  bool pending_b = false;
+  std::vector<Grant> commits;
+
+  // CIOQ2 credits and audits
+  std::vector<std::array<int, 4>> credit;
+  std::vector<std::array<int, 4>> audit;
+  std::vector<std::array<int64_t, 4>> audit_start;
+  std::vector<std::array<int, 4>> fc_last;
+
+  // outputs
+  bool tx_active = false;
+  std::vector<uint64_t> tx;
+  std::array<std::vector<Xbar>, 2> xbar_out;
+
+  explicit Impl(const ModelConfig& config);
+  void apply_config(const ModelConfig& config);
+  void step(const std::vector<bool>& rx_valid, const std::vector<uint64_t>& rx_word);
+
+  // links
+  bool range_ok(uint64_t word) const;
+  void count(int port, int event);
+  void go_down(int port, int state, bool forced);
+  void accept_word(int port, uint64_t word, int res_first);
+  void update_link(int port, bool valid, uint64_t word, bool pending);
+
+  // image
+  int voq(int out_port, int tclass) const { return out_port * 4 + tclass; }
+  void set_image(int in_port, int out_port, int tclass, int value);
+  void clear_bank(int in_port);
+  void resolve(int in_port, const QueuedWord& word, int position, int grant);
+  void serve(int in_port, int op_limit);
+  void window_start();
+  void window_half(int op_limit);
+
+  // matching
+  Requests sample() const;
+  std::vector<Pair> iterate(int engine, const Requests& requests) const;
+  void commit(int engine, const Requests& requests, const std::vector<Pair>& pairs);
+
+  // credits
+  bool flow_credit() const { return engines == 2; }
+  void start_audit(int out_port, int tclass);
+  void return_credit(int out_port, int tclass, int amount);
+  void egress_report(int port, uint64_t word);
+
+  // outputs
+  GrantField record(int engine, int64_t matching, int in_port) const;
+  void drive_outputs();
+};
+
+// =============================================================================
+// Construction and controls
+// =============================================================================
+
+Model::Impl::Impl(const ModelConfig& config)
+    : ports(config.ports), classes(config.classes), engines(config.engines) {
+  if (ports < 2 || ports > 64 || classes < 1 || classes > 4 || engines < 1 || engines > 2)
+    throw std::invalid_argument("lps::Model: unsupported structure");
+  all_ports = ports == 64 ? ~uint64_t{0} : bit(ports) - 1;
+
+  links.resize(ports);
+  counters.assign(ports, {});
+  image.assign(size_t(ports) * kVoqs, 0);
+  inflight.assign(size_t(ports) * kVoqs, 0);
+  nonempty.assign(ports, {});
+  queues.resize(ports);
+  window_ops.assign(ports, 0);
+  window_res.assign(ports, 0);
+  ring.assign(ports, {});
+  deficit.assign(ports, {});
+  credit.assign(ports, {});
+  audit.assign(ports, {});
+  audit_start.assign(ports, {});
+  fc_last.assign(ports, {});
+  tx.assign(ports, 0);
+
+  for (int engine = 0; engine < 2; ++engine) {
+    grant_ptr[engine].assign(ports, 0);
+    accept_ptr[engine].assign(ports, 0);
+    history[engine].resize(kHistory);
+    for (MatchingRecord& record : history[engine]) {
+      record.by_input.assign(ports, GrantField{});
+      record.by_output.assign(ports, -1);
+    }
+    xbar_out[engine].assign(ports, Xbar{});
+  }
+
+  for (int out = 0; out < ports; ++out)
+    for (int tclass = 0; tclass < 4; ++tclass) credit[out][tclass] = 128;
+
+  apply_config(config);
+}
+
+void Model::Impl::apply_config(const ModelConfig& config) {
+  cfg = config;
+  cfg.ports = ports;
+  cfg.classes = classes;
+  cfg.engines = engines;
+  cfg.rtt_max &= 0x7F;
+
+  enable_mask = 0;
+  force_mask = 0;
+  quantum.assign(ports, {1, 1, 1, 1});
+  for (int port = 0; port < ports; ++port) {
+    bool enabled = port < int(config.port_enable.size()) ? config.port_enable[port] : true;
+    bool forced = port < int(config.force_down.size()) ? config.force_down[port] : false;
+    if (enabled) enable_mask |= bit(port);
+    if (forced) force_mask |= bit(port);
+    if (port < int(config.quantum.size()))
+      for (int tclass = 1; tclass < 4; ++tclass)
+        quantum[port][tclass] = config.quantum[port][tclass] & 0xF;
+  }
+}
+
+// =============================================================================
+// Links
+// =============================================================================
+
+bool Model::Impl::range_ok(uint64_t word) const {
+  int arr_count = field(word, 54, 2);
+  if (arr_count == 3) return false;
+
+  int record[2] = {field(word, 46, 8), field(word, 38, 8)};
+  for (int index = 0; index < 2; ++index) {
+    if (index >= arr_count) {
+      if (record[index] != 0) return false;
+    } else if ((record[index] >> 2) >= ports || (record[index] & 3) >= classes) {
+      return false;
+    }
+  }
+
+  if (!flow_credit() && (field(word, 19, 7) != 0 || field(word, 17, 1) != 0)) return false;
+  return true;
+}
+
+void Model::Impl::count(int port, int event) {
+  int& value = counters[port][event];
+  if (value < kCounterMax) ++value;
+  if (event == EVENT_LINK_DOWN) irq |= IRQ_LINK_DOWN;
+  if (event == EVENT_FORCED_DOWN) irq |= IRQ_FORCED_DOWN;
+  if (event == EVENT_RTT_ERR) irq |= IRQ_RTT_ERR;
+}
+
+void Model::Impl::go_down(int port, int state, bool forced) {
+  Link& link = links[port];
+  bool was_up = link.state == LINK_UP;
+
+  if (was_up) {
+    count(port, EVENT_LINK_DOWN);
+    if (forced) count(port, EVENT_FORCED_DOWN);
+    link.went_down = true;
+
+    if (flow_credit()) {
+      // grants still in the delay line never depart
+      for (int64_t matching = slot - 1 - link.delay; matching <= slot - 1; ++matching) {
+        for (int engine = 0; engine < engines; ++engine) {
+          GrantField grant = record(engine, matching, port);
+          if (grant.valid) return_credit(grant.out_port, grant.tclass, 1);
+        }
+      }
+
+      // departed grants not yet resolved, queued or not yet covered
+      for (const QueuedWord& word : queues[port]) {
+        for (int op = word.next_op; op < word.positions * engines; ++op) {
+          int position = (word.res_first + op / engines) & 255;
+          const GrantField& grant = ring[port][position % kRingDepth].grant[op % engines];
+          if (grant.valid) start_audit(grant.out_port, grant.tclass);
+        }
+      }
+      int uncovered = ((seq8(slot) - link.next_position) & 255) + 1;
+      for (int offset = 0; offset < std::min(uncovered, kRingDepth); ++offset) {
+        int position = (link.next_position + offset) & 255;
+        for (int engine = 0; engine < engines; ++engine) {
+          const GrantField& grant = ring[port][position % kRingDepth].grant[engine];
+          if (grant.valid) start_audit(grant.out_port, grant.tclass);
+        }
+      }
+    }
+  }
+
+  queues[port].clear();
+  link.state = state;
+  link.hold = 0;
+  link.xoff = false;
+  link.bad_count = 0;
+  link.train_count = 0;
+  link.train_has_last = false;
+  link.marker_request = false;
+}
+
+void Model::Impl::accept_word(int port, uint64_t word, int res_first) {
+  Link& link = links[port];
+  int seq = field(word, 56, 8);
+
+  QueuedWord queued;
+  queued.seq = seq;
+  queued.status = field(word, 26, 3);
+  queued.res_first = res_first;
+  queued.positions = ((seq - res_first) & 255) + 1;
+  queued.snap_count = field(word, 29, 9);
+  queued.arr_count = field(word, 54, 2);
+  queued.arrival[0] = {field(word, 48, 6), field(word, 46, 2)};
+  queued.arrival[1] = {field(word, 40, 6), field(word, 38, 2)};
+  queued.total_ops = queued.positions * engines + 1 + queued.arr_count;
+  queues[port].push_back(queued);
+
+  link.next_position = (seq + 1) & 255;
+  if (++link.good_run >= kSuspectWords) {
+    link.good_run = kSuspectWords;
+    link.suspect = false;
+  }
+
+  if (flow_credit())
+    egress_report(port, word);
+  else
+    link.xoff = field(word, 18, 1);
+}
+
+void Model::Impl::update_link(int port, bool valid, uint64_t word, bool pending) {
+  Link& link = links[port];
+  bool forced = (force_mask >> port) & 1;
+  bool crc_good = crc_ok(word);
+  bool echo = field(word, 16, 1);
+  bool range_good = range_ok(word);
+  int seq = field(word, 56, 8);
+
+  switch (link.state) {
+    case LINK_DOWN:
+    case LINK_RTT_ERR: {
+      if (link.hold < kHoldSlots) ++link.hold;
+      if (link.hold >= kHoldSlots && !forced && !pending) {
+        link.state = LINK_TRAIN;
+        link.train_count = 0;
+        link.train_has_last = false;
+      }
+      break;
+    }
+
+    case LINK_TRAIN: {
+      if (forced || pending) {
+        go_down(port, LINK_DOWN, false);
+        break;
+      }
+      if (!(valid && crc_good && range_good && !echo)) {
+        link.train_count = 0;
+        link.train_has_last = false;
+        break;
+      }
+      bool consecutive = link.train_has_last && seq == ((link.train_last + 1) & 255);
+      link.train_count = consecutive ? link.train_count + 1 : 1;
+      link.train_last = seq;
+      link.train_has_last = true;
+      if (link.train_count >= std::max(cfg.up_thresh & 0xFF, 1)) {
+        link.state = LINK_MARKER;
+        link.marker_request = true;
+        link.marker_slot = slot + 1;
+        link.marker_seq = seq8(slot + 1);
+      }
+      break;
+    }
+
+    case LINK_MARKER: {
+      if (forced || pending) {
+        go_down(port, LINK_DOWN, false);
+        break;
+      }
+      if (valid && crc_good && echo && range_good && seq == link.marker_seq) {
+        int rtt = static_cast<int>(slot - link.marker_slot);
+        link.rtt = rtt;
+        if (rtt < rtt_applied - kRttSpan || rtt > rtt_applied) {
+          count(port, EVENT_RTT_ERR);
+          go_down(port, LINK_RTT_ERR, false);
+          break;
+        }
+        link.delay = rtt_applied - rtt;
+        link.state = LINK_UP;
+        link.bad_count = 0;
+        if (flow_credit())
+          for (int tclass = 0; tclass < classes; ++tclass) start_audit(port, tclass);
+        accept_word(port, word, link.marker_seq);
+        break;
+      }
+      if (slot - link.marker_slot >= kMarkerRetry - 1) {
+        link.marker_request = true;
+        link.marker_slot = slot + 1;
+        link.marker_seq = seq8(slot + 1);
+      }
+      break;
+    }
+
+    case LINK_UP: {
+      // A pending R takes the link down as well, otherwise the change could
+      // wait forever on a link that stays up.
+      if (forced || pending) {
+        go_down(port, LINK_DOWN, forced);
+        break;
+      }
+      if (link.bad_count > 0 && slot - link.bad_start >= (cfg.down_window & 0xFF))
+        link.bad_count = 0;
+
+      int event = -1;
+      if (!valid)
+        event = EVENT_SEQ;
+      else if (!crc_good)
+        event = EVENT_CRC;
+      else if (!range_good || echo)
+        event = EVENT_RANGE;
+      else if (seq != seq8(slot - link.rtt))
+        event = EVENT_SEQ;
+      else if (int(queues[port].size()) >= kQueueWords)
+        event = EVENT_RANGE;
+
+      if (event < 0) {
+        accept_word(port, word, link.next_position);
+      } else {
+        count(port, event);
+        link.suspect = true;
+        link.good_run = 0;
+        if (link.bad_count == 0) link.bad_start = slot;
+        if (++link.bad_count >= std::max(cfg.down_thresh & 0xFF, 1)) {
+          go_down(port, LINK_DOWN, false);
+          break;
+        }
+      }
+
+      const int age = (seq8(slot) - link.next_position) & 255;
+      if (age >= kAgeLimit && age < kRingPositions) go_down(port, LINK_DOWN, true);
+      break;
+    }
+
+    default:
+      break;
+  }
+}
+
+// =============================================================================
+// Image and operation window
+// =============================================================================
+
+void Model::Impl::set_image(int in_port, int out_port, int tclass, int value) {
+  image[size_t(in_port) * kVoqs + voq(out_port, tclass)] = static_cast<uint16_t>(value);
+  if (value > 0)
+    nonempty[in_port][tclass] |= bit(out_port);
+  else
+    nonempty[in_port][tclass] &= ~bit(out_port);
+}
+
+void Model::Impl::clear_bank(int in_port) {
+  std::fill_n(image.begin() + size_t(in_port) * kVoqs, kVoqs, 0);
+  std::fill_n(inflight.begin() + size_t(in_port) * kVoqs, kVoqs, 0);
+  nonempty[in_port] = {};
+}
+
+void Model::Impl::resolve(int in_port, const QueuedWord& word, int position, int grant_index) {
+  const GrantField& grant = ring[in_port][position % kRingDepth].grant[grant_index];
+  if (!grant.valid) return;
+
+  size_t entry = size_t(in_port) * kVoqs + voq(grant.out_port, grant.tclass);
+  int count_i = image[entry];
+  int count_n = inflight[entry];
+  int age = (word.seq - position) & 255;
+
+  inflight[entry] = static_cast<uint16_t>(std::max(count_n - 1, 0));
+  if (age <= 2 && !((word.status >> age) & 1)) {
+    set_image(in_port, grant.out_port, grant.tclass, std::min(count_i + 1, kCountMax));
+    count(in_port, EVENT_MISSED);
+    if (flow_credit()) return_credit(grant.out_port, grant.tclass, 1);
+  } else if (age > 2) {
+    count(in_port, EVENT_AMBIGUOUS);
+    if (flow_credit()) start_audit(grant.out_port, grant.tclass);
+  }
+}
+
+void Model::Impl::serve(int in_port, int op_limit) {
+  std::deque<QueuedWord>& queue = queues[in_port];
+  while (!queue.empty() && window_ops[in_port] < op_limit) {
+    QueuedWord& word = queue.front();
+    int res_ops = word.positions * engines;
+
+    if (word.next_op < res_ops) {
+      int grant_index = word.next_op % engines;
+      if (grant_index == 0) {
+        if (window_res[in_port] == kWindowRes) break;
+        ++window_res[in_port];
+      }
+      resolve(in_port, word, (word.res_first + word.next_op / engines) & 255, grant_index);
+    } else if (word.next_op == res_ops) {
+      int out = word.seq >> 2;
+      int tclass = word.seq & 3;
+      if (out < ports && tclass < classes) {
+        size_t entry = size_t(in_port) * kVoqs + voq(out, tclass);
+        int count_n = inflight[entry];
+        int value = word.snap_count < kCountMax
+                        ? std::max(word.snap_count - count_n, 0)
+                        : std::max<int>(image[entry], kCountMax - count_n);
+        set_image(in_port, out, tclass, value);
+      }
+    } else {
+      const Arrival& arrival = word.arrival[word.next_op - res_ops - 1];
+      size_t entry = size_t(in_port) * kVoqs + voq(arrival.out_port, arrival.tclass);
+      set_image(in_port, arrival.out_port, arrival.tclass,
+                std::min<int>(image[entry] + 1, kCountMax));
+    }
+
+    ++window_ops[in_port];
+    if (++word.next_op == word.total_ops) queue.pop_front();
+  }
+}
+
+void Model::Impl::window_start() {
+  std::fill(window_ops.begin(), window_ops.end(), 0);
+  std::fill(window_res.begin(), window_res.end(), 0);
+  for (int port = 0; port < ports; ++port)
+    if (links[port].went_down) clear_bank(port);
+}
+
+void Model::Impl::window_half(int op_limit) {
+  for (int port = 0; port < ports; ++port)
+    if (!queues[port].empty()) serve(port, op_limit);
+}
+
+// =============================================================================
+// Matching
+// =============================================================================
+
+Model::Impl::Requests Model::Impl::sample() const {
+  Requests requests;
+  requests.slot = slot;
+  int half = ports / 2;
+  requests.diagonal = slot % half == 0;
+  requests.shift = static_cast<int>((slot / half) % ports);
+  requests.full.assign(ports, 0);
+  requests.first.assign(ports, 0);
+  requests.tier0.assign(ports, 0);
+  requests.by_class.assign(ports, {});
+
+  // outputs open per class
+  uint64_t up_mask = 0;
+  for (int port = 0; port < ports; ++port)
+    if (links[port].state == LINK_UP) up_mask |= bit(port);
+  uint64_t open = up_mask & enable_mask;
+  std::array<uint64_t, 4> class_open{};
+  std::array<uint64_t, 4> positive{};
+  for (int out = 0; out < ports; ++out) {
+    for (int tclass = 0; tclass < classes; ++tclass) {
+      bool allowed = flow_credit()
+                         ? credit[out][tclass] > 0 && audit[out][tclass] == AUDIT_IDLE
+                         : !links[out].xoff;
+      if (allowed) class_open[tclass] |= bit(out);
+      if (deficit[out][tclass] > 0) positive[tclass] |= bit(out);
+    }
+  }
+  if (!cfg.enable) open = 0;
+
+  // class selection per pair
+  std::vector<uint64_t> with_deficit(ports, 0);
+  for (int in = 0; in < ports; ++in) {
+    if (!((open >> in) & 1)) continue;
+    std::array<uint64_t, 4> eligible{};
+    for (int tclass = 0; tclass < classes; ++tclass)
+      eligible[tclass] = nonempty[in][tclass] & open & class_open[tclass];
+
+    uint64_t taken = eligible[0];
+    uint64_t chosen_positive = 0;
+    std::array<uint64_t, 4>& by_class = requests.by_class[in];
+    by_class[0] = eligible[0];
+    for (int tclass = 1; tclass < classes; ++tclass) {
+      by_class[tclass] = eligible[tclass] & positive[tclass] & ~taken;
+      taken |= by_class[tclass];
+      chosen_positive |= by_class[tclass];
+    }
+    for (int tclass = 1; tclass < classes; ++tclass) {
+      uint64_t lowest = eligible[tclass] & ~taken;
+      by_class[tclass] |= lowest;
+      taken |= lowest;
+      requests.weighted_eligible[tclass] |= eligible[tclass];
+    }
+
+    requests.full[in] = taken;
+    requests.tier0[in] = eligible[0];
+    with_deficit[in] = chosen_positive;
+  }
+
+  // reduced matrix of the first iteration
+  uint64_t column_positive = 0;
+  for (int in = 0; in < ports; ++in)
+    if (!requests.tier0[in]) column_positive |= with_deficit[in];
+  for (int in = 0; in < ports; ++in) {
+    if (requests.tier0[in])
+      requests.first[in] = requests.tier0[in];
+    else
+      requests.first[in] = requests.full[in] & (with_deficit[in] | ~column_positive);
+  }
+  return requests;
+}
+
+std::vector<Model::Impl::Pair> Model::Impl::iterate(int engine, const Requests& requests) const {
+  std::array<uint64_t, 64> column_full{};
+  std::array<uint64_t, 64> column_first{};
+  std::array<uint64_t, 64> column_tier0{};
+  std::copy(requests.full.begin(), requests.full.end(), column_full.begin());
+  std::copy(requests.first.begin(), requests.first.end(), column_first.begin());
+  std::copy(requests.tier0.begin(), requests.tier0.end(), column_tier0.begin());
+  transpose(column_full);
+  transpose(column_first);
+  transpose(column_tier0);
+
+  const std::vector<int>& gptr = grant_ptr[engine];
+  const std::vector<int>& aptr = accept_ptr[engine];
+  int shift = requests.shift;
+  uint64_t free_in = all_ports;
+  uint64_t free_out = all_ports;
+  std::array<uint64_t, 64> offers{};
+  std::vector<Pair> pairs;
+
+  for (int iteration = 0; iteration < 3; ++iteration) {
+    const std::array<uint64_t, 64>& column = iteration == 0 ? column_first : column_full;
+    bool diagonal = iteration == 0 && requests.diagonal;
+
+    // grant
+    uint64_t offered_to = 0;
+    for (uint64_t outs = free_out; outs; outs &= outs - 1) {
+      int out = __builtin_ctzll(outs);
+      uint64_t candidates = column[out] & free_in;
+      if (!candidates) continue;
+      uint64_t tier0 = candidates & column_tier0[out];
+      if (tier0) candidates = tier0;
+      int start = diagonal ? (out - shift + ports) % ports : gptr[out];
+      int in = pick(candidates, start);
+      offers[in] |= bit(out);
+      offered_to |= bit(in);
+    }
+
+    // accept
+    for (uint64_t ins = offered_to; ins; ins &= ins - 1) {
+      int in = __builtin_ctzll(ins);
+      uint64_t candidates = offers[in];
+      offers[in] = 0;
+      uint64_t tier0 = candidates & requests.tier0[in];
+      if (tier0) candidates = tier0;
+      int start = diagonal ? (in + shift) % ports : aptr[in];
+      int out = pick(candidates, start);
+
+      int tclass = 0;
+      while (!((requests.by_class[in][tclass] >> out) & 1)) ++tclass;
+      pairs.push_back({in, out, tclass, iteration == 0});
+      free_in &= ~bit(in);
+      free_out &= ~bit(out);
+    }
+  }
+  return pairs;
+}
+
+void Model::Impl::commit(int engine, const Requests& requests, const std::vector<Pair>& pairs) {
+  MatchingRecord& record = history[engine][requests.slot % kHistory];
+  record.slot = requests.slot;
+  std::fill(record.by_input.begin(), record.by_input.end(), GrantField{});
+  std::fill(record.by_output.begin(), record.by_output.end(), -1);
+
+  // validate and commit
+  for (const Pair& pair : pairs) {
+    if (!((nonempty[pair.in_port][pair.tclass] >> pair.out_port) & 1)) continue;
+    if (flow_credit() && credit[pair.out_port][pair.tclass] == 0) continue;
+
+    size_t entry = size_t(pair.in_port) * kVoqs + voq(pair.out_port, pair.tclass);
+    set_image(pair.in_port, pair.out_port, pair.tclass, image[entry] - 1);
+    inflight[entry] = static_cast<uint16_t>(std::min(inflight[entry] + 1, kCountMax));
+    if (flow_credit()) --credit[pair.out_port][pair.tclass];
+
+    record.by_input[pair.in_port] = {true, pair.out_port, pair.tclass};
+    record.by_output[pair.out_port] = pair.in_port;
+    commits.push_back({engine, pair.in_port, pair.out_port, pair.tclass});
+
+    if (pair.first_iteration && !requests.diagonal) {
+      grant_ptr[engine][pair.out_port] = (pair.in_port + 1) % ports;
+      accept_ptr[engine][pair.in_port] = (pair.out_port + 1) % ports;
+    }
+    if (pair.tclass > 0 && deficit[pair.out_port][pair.tclass] > 0)
+      --deficit[pair.out_port][pair.tclass];
+  }
+
+  // deficit refill
+  for (int out = 0; out < ports; ++out) {
+    bool spent = true;
+    for (int tclass = 1; tclass < classes; ++tclass)
+      if (((requests.weighted_eligible[tclass] >> out) & 1) && deficit[out][tclass] != 0)
+        spent = false;
+    if (spent)
+      for (int tclass = 1; tclass < classes; ++tclass)
+        deficit[out][tclass] = quantum[out][tclass];
+  }
+}
+
+// =============================================================================
+// Credits
+// =============================================================================
+
+void Model::Impl::start_audit(int out_port, int tclass) {
+  audit[out_port][tclass] = AUDIT_MASK;
+  audit_start[out_port][tclass] = slot;
+  credit[out_port][tclass] = 0;
+}
+
+void Model::Impl::return_credit(int out_port, int tclass, int amount) {
+  if (audit[out_port][tclass] != AUDIT_IDLE) return;
+  int capacity = cfg.credit_cap & 0xFF;
+  credit[out_port][tclass] = std::min(credit[out_port][tclass] + amount, capacity);
+}
+
+void Model::Impl::egress_report(int port, uint64_t word) {
+  int tclass = field(word, 56, 2);
+  if (tclass >= classes) return;
+  int freed = field(word, 18, 8);
+  bool empty = field(word, 17, 1);
+
+  if (audit[port][tclass] == AUDIT_IDLE) {
+    return_credit(port, tclass, (freed - fc_last[port][tclass]) & 255);
+  } else if (audit[port][tclass] == AUDIT_EMPTY && empty) {
+    audit[port][tclass] = AUDIT_IDLE;
+    credit[port][tclass] = cfg.credit_cap & 0xFF;
+  }
+  fc_last[port][tclass] = freed;
+}
+
+// =============================================================================
+// Slot step
+// =============================================================================
+
+GrantField Model::Impl::record(int engine, int64_t matching, int in_port) const {
+  if (matching < 0) return {};
+  const MatchingRecord& entry = history[engine][matching % kHistory];
+  return entry.slot == matching ? entry.by_input[in_port] : GrantField{};
+}
+
+void Model::Impl::drive_outputs() {
+  // grant words of the next slot, written to the ring as they depart
+  for (int port = 0; port < ports; ++port) {
+    const Link& link = links[port];
+    GrantWord word;
+    word.seq = seq8(slot + 1);
+    word.marker = link.marker_request;
+    if (link.state == LINK_UP) {
+      word.a = record(0, slot - 1 - link.delay, port);
+      if (engines == 2) word.b = record(1, slot - 1 - link.delay, port);
+    }
+    RingEntry& entry = ring[port][(slot + 1) % kRingDepth];
+    entry.grant[0] = word.a;
+    entry.grant[1] = word.b;
+    tx[port] = word.pack();
+  }
+  tx_active = true;
+
+  // crossbar configuration of the next slot
+  int64_t matching = slot + 1 - kLatency - rtt_applied;
+  for (int engine = 0; engine < engines; ++engine) {
+    const MatchingRecord& entry = history[engine][(matching + kHistory) % kHistory];
+    bool present = matching >= 0 && entry.slot == matching;
+    for (int out = 0; out < ports; ++out) {
+      int in = present ? entry.by_output[out] : -1;
+      xbar_out[engine][out] = in < 0 ? Xbar{} : Xbar{true, in};
+    }
+  }
+}
+
+void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint64_t>& rx_word) {
+  if (int(rx_valid.size()) < ports || int(rx_word.size()) < ports)
+    throw std::invalid_argument("lps::Model::step: one word per port expected");
+  commits.clear();
+  bool pending = cfg.rtt_max != rtt_applied;
+
+  // audit drain time
+  if (flow_credit())
+    for (int out = 0; out < ports; ++out)
+      for (int tclass = 0; tclass < classes; ++tclass)
+        if (audit[out][tclass] == AUDIT_MASK && slot - audit_start[out][tclass] >= kAuditSlots)
+          audit[out][tclass] = AUDIT_EMPTY;
+
+  // ingress words and link state machines
+  for (Link& link : links) {
+    link.went_down = false;
+    link.marker_request = false;
+  }
+  for (int port = 0; port < ports; ++port)
+    update_link(port, rx_valid[port], rx_word[port], pending);
+
+  // change of R
+  // The quiet count starts at zero after core reset, so an R written right
+  // after reset still waits the full 130 slots.
+  bool any_up = false;
+  for (const Link& link : links) any_up |= link.state == LINK_UP;
+  quiet = any_up ? 0 : std::min(quiet + 1, kQuietSlots);
+  if (pending && quiet >= kQuietSlots) rtt_applied = cfg.rtt_max;
+
+  // matchings and operation window
+  if (engines == 1) {
+    Requests requests = sample();
+    std::vector<Pair> pairs = iterate(0, requests);
+    window_start();
+    window_half(kWindowOps);
+    commit(0, requests, pairs);
+  } else {
+    Requests requests = sample();
+    std::vector<Pair> pairs = iterate(0, requests);
+    window_start();
+    window_half(kHalfWindowOps);
+    if (pending_b) commit(1, pending_b_requests, pending_b_pairs);
+    pending_b_requests = sample();
+    pending_b_pairs = iterate(1, pending_b_requests);
+    pending_b = true;
+    window_half(kWindowOps);
+    commit(0, requests, pairs);
+    std::stable_partition(commits.begin(), commits.end(),
+                          [](const Grant& grant) { return grant.engine == 0; });
+  }
+
+  drive_outputs();
+  ++slot;
+}
+
+// =============================================================================
+// Public interface
+// =============================================================================
+
+Model::Model(const ModelConfig& cfg) : impl_(std::make_shared<Impl>(cfg)) {}
+
+void Model::set_config(const ModelConfig& cfg) { impl_->apply_config(cfg); }
+
+void Model::step(const std::vector<bool>& rx_valid, const std::vector<uint64_t>& rx_word) {
+  impl_->step(rx_valid, rx_word);
+}
+
+uint64_t Model::slot() const { return static_cast<uint64_t>(impl_->slot); }
+
+bool Model::tx_valid(int port) const { return impl_->tx_active && port >= 0 && port < impl_->ports; }
+
+uint64_t Model::tx_word(int port) const { return impl_->tx.at(port); }
+
+Xbar Model::xbar(int engine, int out_port) const {
+  if (engine < 0 || engine >= impl_->engines) return {};
+  return impl_->xbar_out[engine].at(out_port);
+}
+
+int Model::image(int in_port, int out_port, int tclass) const {
+  return impl_->image.at(size_t(in_port) * kVoqs + out_port * 4 + tclass);
+}
+
+int Model::inflight(int in_port, int out_port, int tclass) const {
+  return impl_->inflight.at(size_t(in_port) * kVoqs + out_port * 4 + tclass);
+}
+
+int Model::link_state(int port) const { return impl_->links.at(port).state; }
+int Model::rtt(int port) const { return impl_->links.at(port).rtt; }
+int Model::delay(int port) const { return impl_->links.at(port).delay; }
+bool Model::suspect(int port) const { return impl_->links.at(port).suspect; }
+
+const std::vector<Model::Grant>& Model::last_commits() const { return impl_->commits; }
+
+bool Model::r_pending() const { return impl_->cfg.rtt_max != impl_->rtt_applied; }
+int Model::rtt_applied() const { return impl_->rtt_applied; }
+bool Model::xoff(int port) const { return impl_->links.at(port).xoff; }
+int Model::credit(int out_port, int tclass) const { return impl_->credit.at(out_port).at(tclass); }
+int Model::audit(int out_port, int tclass) const { return impl_->audit.at(out_port).at(tclass); }
+int Model::counter(int port, Event event) const { return impl_->counters.at(port).at(event); }
+void Model::clear_counter(int port, Event event) { impl_->counters.at(port).at(event) = 0; }
+uint32_t Model::irq_status() const { return impl_->irq; }
+void Model::clear_irq(uint32_t bits) { impl_->irq &= ~bits; }
+
+int Model::deficit(int out_port, int tclass) const { return impl_->deficit.at(out_port).at(tclass); }
+
+int Model::grant_pointer(int engine, int out_port) const {
+  return impl_->grant_ptr.at(engine).at(out_port);
+}
+
+int Model::accept_pointer(int engine, int in_port) const {
+  return impl_->accept_ptr.at(engine).at(in_port);
+}
+
+int Model::queue_words(int in_port) const { return static_cast<int>(impl_->queues.at(in_port).size()); }
+
+}  // namespace lps
