@@ -1,0 +1,231 @@
+// =============================================================================
+// lps_voq_image.sv : VOQ image banks, bitmaps and history ring
+// =============================================================================
+
+module lps_voq_image
+  import lps_pkg::*;
+  import lps_voq_pkg::*;
+#(
+    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
+    localparam int unsigned P = CFG.ports,
+    localparam int unsigned C = CFG.classes,
+    localparam int unsigned E = CFG.engines
+) (
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic            [PHASE_W-1:0]               phase,
+    input  lps_rx_ops_t     [      P-1:0]               rx_ops,
+    input  logic            [      P-1:0]               link_down,
+    output logic            [      P-1:0]               queue_full,
+    input  lps_ring_wr_t    [      P-1:0]               ring_wr,
+    input  lps_grant_t      [      E-1:0][P-1:0]        accept,
+    input  lps_grant_t      [      E-1:0][P-1:0]        commit,
+    output logic            [      P-1:0][P-1:0][C-1:0] nonempty,
+    output lps_res_evt_t    [      P-1:0]               res_evt,
+    input  lps_img_rd_req_t                             img_rd_req,
+    output lps_img_rd_rsp_t                             img_rd_rsp
+);
+
+  typedef lps_grant_t [E-1:0] record_t;
+  typedef record_t [1:0] ring_row_t;
+
+  if (P % 2 != 0) begin : g_odd_ports
+    $error("lps_voq_image: the history ring pairs inputs, so the port count must be even");
+  end
+
+  if (CFG.ring_depth != 1 << POS_W) begin : g_ring_depth
+    $error("lps_voq_image: ring positions are addressed by POS_W bits");
+  end
+
+  // ===========================================================================
+  // Departure slot
+  // ===========================================================================
+
+  logic [SEQ_W-1:0] slot_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_seq <= '0;
+    else if (phase == PHASE_W'(SLOT_CYCLES - 1)) slot_seq <= slot_seq + 1'b1;
+  end
+
+  // ===========================================================================
+  // Image read port
+  // ===========================================================================
+
+  lps_img_rd_req_t              image_request;
+  logic                         image_issue;
+  logic                         image_landing;
+  logic            [PORT_W-1:0] image_port;
+  lps_voq_entry_t  [     P-1:0] image_entries;
+  lps_voq_entry_t               image_selected;
+
+  assign image_issue = image_request.valid && phase == PH_IMAGE_READ;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      image_request <= '0;
+      image_landing <= 1'b0;
+      image_port    <= '0;
+      img_rd_rsp    <= '0;
+    end else begin
+      if (img_rd_req.valid) image_request <= img_rd_req;
+      else if (image_issue) image_request.valid <= 1'b0;
+
+      image_landing <= image_issue;
+      if (image_issue) image_port <= image_request.in_port;
+
+      img_rd_rsp.valid <= image_landing;
+      if (image_landing) begin
+        img_rd_rsp.image    <= image_selected.image;
+        img_rd_rsp.inflight <= image_selected.inflight;
+      end
+    end
+  end
+
+  // an input number at or above P reads as zero
+  always_comb begin
+    image_selected = '0;
+    for (int i = 0; i < P; i++) begin
+      if (image_port == PORT_W'(i)) image_selected = image_entries[i];
+    end
+  end
+
+  // ===========================================================================
+  // Inputs
+  // ===========================================================================
+
+  logic    [P-1:0]            res_ready;
+  logic    [P-1:0]            res_take;
+  logic    [P-1:0]            res_done;
+  logic    [P-1:0]            ring_re;
+  logic    [P-1:0][POS_W-1:0] ring_raddr;
+  record_t [P-1:0]            ring_record;
+
+  for (genvar i = 0; i < P; i++) begin : g_input
+    lps_word_op_t word_op;
+    record_t      res_grants;
+    record_t      input_accept;
+    record_t      input_commit;
+
+    for (genvar e = 0; e < E; e++) begin : g_engine
+      assign input_accept[e] = accept[e][i];
+      assign input_commit[e] = commit[e][i];
+    end
+
+    lps_voq_queue #(
+        .CFG(CFG)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .phase     (phase),
+        .rx_ops    (rx_ops[i]),
+        .link_down (link_down[i]),
+        .res_ready (res_ready[i]),
+        .queue_full(queue_full[i]),
+        .res_take  (res_take[i]),
+        .res_done  (res_done[i]),
+        .word_op   (word_op)
+    );
+
+    // the two inputs of a ring take turns, the even one in odd phases
+    lps_voq_prefetch #(
+        .CFG     (CFG),
+        .READ_ODD(i % 2 == 0)
+    ) u_prefetch (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .phase     (phase),
+        .slot_seq  (slot_seq),
+        .word_valid(rx_ops[i].valid && rx_ops[i].res_valid),
+        .word_first(rx_ops[i].res_first),
+        .word_seq  (rx_ops[i].seq),
+        .link_down (link_down[i]),
+        .res_take  (res_take[i]),
+        .res_done  (res_done[i]),
+        .res_ready (res_ready[i]),
+        .res_grants(res_grants),
+        .ring_re   (ring_re[i]),
+        .ring_raddr(ring_raddr[i]),
+        .ring_rdata(ring_record[i])
+    );
+
+    lps_voq_bank #(
+        .CFG(CFG)
+    ) u_bank (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .phase      (phase),
+        .word_op    (word_op),
+        .res_grants (res_grants),
+        .accept     (input_accept),
+        .commit     (input_commit),
+        .link_down  (link_down[i]),
+        .image_read (image_issue && image_request.in_port == PORT_W'(i)),
+        .image_voq  (image_request.voq),
+        .nonempty   (nonempty[i]),
+        .res_evt    (res_evt[i]),
+        .image_entry(image_entries[i])
+    );
+  end
+
+  // ===========================================================================
+  // History ring
+  // ===========================================================================
+
+  for (genvar k = 0; k < P / 2; k++) begin : g_ring
+    ring_row_t             write_row;
+    ring_row_t             read_row;
+    logic                  read_en;
+    logic      [POS_W-1:0] read_pos;
+
+    always_comb begin
+      for (int side = 0; side < 2; side++) begin
+        write_row[side][0] = ring_wr[2*k+side].grant_a;
+        if (E > 1) write_row[side][E-1] = ring_wr[2*k+side].grant_b;
+      end
+    end
+
+    assign read_en  = phase[0] ? ring_re[2*k] : ring_re[2*k+1];
+    assign read_pos = phase[0] ? ring_raddr[2*k] : ring_raddr[2*k+1];
+
+    lps_ram_1r1w #(
+        .DEPTH (CFG.ring_depth),
+        .data_t(ring_row_t)
+    ) u_ring_ram (
+        .clk  (clk),
+        .re   (read_en),
+        .raddr(read_pos),
+        .rdata(read_row),
+        .we   (ring_wr[2*k].valid),
+        .waddr(ring_wr[2*k].pos),
+        .wdata(write_row)
+    );
+
+    assign ring_record[2*k]   = read_row[0];
+    assign ring_record[2*k+1] = read_row[1];
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_n);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  for (genvar p = 0; p < P; p++) begin : g_port_checks
+    a_ring_write :
+    assert property (ring_wr[p].valid |->
+                     phase == PH_TX_DRIVE && ring_wr[p].pos == slot_seq[POS_W-1:0] &&
+                     ring_wr[p].valid == ring_wr[p^1].valid);
+
+    if (E == 1) begin : g_single_grant
+      a_ring_no_grant_b :
+      assert property (ring_wr[p].valid |-> !ring_wr[p].grant_b.valid);
+    end
+  end
+`endif
+
+endmodule
