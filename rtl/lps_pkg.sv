@@ -290,8 +290,8 @@ package lps_pkg;
     return crc;
   endfunction
 
-  function automatic logic [WORD_W-1:0] lps_seal(input logic [WORD_W-1:0] word);
-    return {word[WORD_W-1:CRC_W], lps_crc16(word[WORD_W-1:CRC_W])};
+  function automatic logic [WORD_W-1:0] lps_seal(input logic [WORD_W-1:CRC_W] body);
+    return {body, lps_crc16(body)};
   endfunction
 
 endpackage

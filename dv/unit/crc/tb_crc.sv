@@ -43,7 +43,7 @@ module tb_crc;
     foreach (EXAMPLES[i]) begin
       check($sformatf("example %016h", EXAMPLES[i]), lps_crc16(EXAMPLES[i][WORD_W-1:CRC_W]),
             EXAMPLES[i][CRC_W-1:0]);
-      check($sformatf("seal %016h", EXAMPLES[i]), lps_seal({EXAMPLES[i][WORD_W-1:CRC_W], 16'h0})
+      check($sformatf("seal %016h", EXAMPLES[i]), lps_seal(EXAMPLES[i][WORD_W-1:CRC_W])
             [CRC_W-1:0], EXAMPLES[i][CRC_W-1:0]);
     end
 

@@ -1,0 +1,298 @@
+// =============================================================================
+// lps_top.sv : Lipsia-SCH scheduler top level
+// =============================================================================
+
+module lps_top
+  import lps_pkg::*;
+#(
+  parameter lps_cfg_t CFG = LPS_CFG_IQ64,
+  localparam int unsigned P = CFG.ports,
+  localparam int unsigned C = CFG.classes,
+  localparam int unsigned E = CFG.engines
+) (
+  input  logic                            clk,
+  input  logic                            rst_n,
+  input  logic                            pclk,
+  input  logic                            presetn,
+
+  input  logic [P-1:0]                    rx_valid,
+  input  logic [P-1:0][WORD_W-1:0]        rx_word,
+  output logic [P-1:0]                    tx_valid,
+  output logic [P-1:0][WORD_W-1:0]        tx_word,
+  output logic                            slot_start,
+  output lps_xbar_t [E-1:0][P-1:0]        xbar_cfg,
+
+  input  logic                            psel,
+  input  logic                            penable,
+  input  logic                            pwrite,
+  input  logic [13:0]                     paddr,
+  input  logic [31:0]                     pwdata,
+  input  logic [3:0]                      pstrb,
+  input  logic [2:0]                      pprot,
+  output logic [31:0]                     prdata,
+  output logic                            pready,
+  output logic                            pslverr,
+  output logic                            irq
+);
+
+  // ===========================================================================
+  // Slot timer
+  // ===========================================================================
+
+  logic [PHASE_W-1:0] phase;
+  logic [SLOT_W-1:0]  slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase <= '0;
+      slot  <= '0;
+    end else begin
+      phase <= phase + 1'b1;
+      if (phase == PHASE_W'(SLOT_CYCLES - 1)) slot <= slot + 1'b1;
+    end
+  end
+
+  assign slot_start = (phase == PH_RX_SAMPLE);
+
+  // ===========================================================================
+  // Unit interconnect
+  // ===========================================================================
+
+  lps_global_cfg_t                   global_cfg;
+  lps_port_cfg_t    [P-1:0]          port_cfg;
+  lps_port_status_t [P-1:0]          port_status;
+  lps_port_events_t [P-1:0]          port_events;
+  lps_port_events_t [P-1:0]          rx_events;
+
+  lps_rx_ops_t      [P-1:0]          rx_ops;
+  lps_link_t        [P-1:0]          link;
+  logic             [P-1:0]          link_down;
+  logic             [P-1:0]          queue_full;
+
+  logic [RTT_W-1:0]                  rtt_max;
+  logic                              rtt_pending;
+
+  logic [P-1:0][P-1:0][C-1:0]        nonempty;
+  lps_res_evt_t     [P-1:0]          res_evt;
+  lps_ring_wr_t     [P-1:0]          ring_wr;
+  lps_img_rd_req_t                   img_rd_req;
+  lps_img_rd_rsp_t                   img_rd_rsp;
+
+  logic [P-1:0][C-1:0]               class_ok;
+  logic [E-1:0][P-1:0][C-1:0]        credit_ok;
+  logic [P-1:0][C-1:0][CREDIT_W-1:0] credit;
+  logic [P-1:0][3:0]                 audit;
+
+  lps_pair_req_t    [P-1:0][P-1:0]   pair_req;
+
+  lps_grant_t       [E-1:0][P-1:0]   accept;
+  lps_grant_t       [E-1:0][P-1:0]   commit;
+  lps_xbar_t        [E-1:0][P-1:0]   commit_xbar;
+  logic             [E-1:0]          commit_strobe;
+
+  lps_grant_t       [E-1:0][P-1:0]   tx_rec;
+  lps_grant_t       [E-1:0][P-1:0]   cancelled;
+
+  // ===========================================================================
+  // Ingress links
+  // ===========================================================================
+
+  for (genvar p = 0; p < P; p++) begin : g_link
+    lps_link_rx #(
+      .CFG (CFG)
+    ) u_link_rx (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .phase      (phase),
+      .slot       (slot),
+      .rx_valid   (rx_valid[p]),
+      .rx_word    (rx_word[p]),
+      .global_cfg (global_cfg),
+      .port_cfg   (port_cfg[p]),
+      .rtt_max    (rtt_max),
+      .hold       (rtt_pending),
+      .queue_full (queue_full[p]),
+      .ops        (rx_ops[p]),
+      .link       (link[p]),
+      .events     (rx_events[p])
+    );
+
+    assign link_down[p] = link[p].went_down;
+
+    always_comb begin
+      port_events[p]           = rx_events[p];
+      port_events[p].missed    = res_evt[p].valid && res_evt[p].missed;
+      port_events[p].ambiguous = res_evt[p].valid && res_evt[p].ambiguous;
+    end
+
+    assign port_status[p] = '{
+      state:   link[p].state,
+      suspect: link[p].suspect,
+      rtt:     link[p].rtt,
+      delay:   link[p].delay,
+      xoff:    link[p].xoff,
+      audit:   audit[p]
+    };
+  end
+
+  // ===========================================================================
+  // VOQ image
+  // ===========================================================================
+
+  lps_voq_image #(
+    .CFG (CFG)
+  ) u_voq_image (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .phase      (phase),
+    .rx_ops     (rx_ops),
+    .link_down  (link_down),
+    .queue_full (queue_full),
+    .ring_wr    (ring_wr),
+    .accept     (accept),
+    .commit     (commit),
+    .nonempty   (nonempty),
+    .res_evt    (res_evt),
+    .img_rd_req (img_rd_req),
+    .img_rd_rsp (img_rd_rsp)
+  );
+
+  // ===========================================================================
+  // Egress flow control
+  // ===========================================================================
+
+  lps_credit #(
+    .CFG (CFG)
+  ) u_credit (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .phase      (phase),
+    .link       (link),
+    .global_cfg (global_cfg),
+    .commit     (commit),
+    .res_evt    (res_evt),
+    .cancelled  (cancelled),
+    .class_ok   (class_ok),
+    .credit_ok  (credit_ok),
+    .credit     (credit),
+    .audit      (audit)
+  );
+
+  // ===========================================================================
+  // Requests and matching engines
+  // ===========================================================================
+
+  lps_req #(
+    .CFG (CFG)
+  ) u_req (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .phase      (phase),
+    .global_cfg (global_cfg),
+    .port_cfg   (port_cfg),
+    .link       (link),
+    .nonempty   (nonempty),
+    .class_ok   (class_ok),
+    .commit     (commit),
+    .pair_req   (pair_req)
+  );
+
+  for (genvar e = 0; e < E; e++) begin : g_engine
+    lps_match #(
+      .CFG    (CFG),
+      .ENGINE (e)
+    ) u_match (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .phase         (phase),
+      .slot          (slot),
+      .pair_req      (pair_req),
+      .nonempty      (nonempty),
+      .credit_ok     (credit_ok[e]),
+      .accept        (accept[e]),
+      .commit        (commit[e]),
+      .commit_xbar   (commit_xbar[e]),
+      .commit_strobe (commit_strobe[e])
+    );
+  end
+
+  // ===========================================================================
+  // Alignment and grant transmission
+  // ===========================================================================
+
+  lps_align #(
+    .CFG (CFG)
+  ) u_align (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .phase         (phase),
+    .slot          (slot),
+    .commit        (commit),
+    .commit_xbar   (commit_xbar),
+    .commit_strobe (commit_strobe),
+    .link          (link),
+    .rtt_cfg       (global_cfg.rtt_max),
+    .rtt_max       (rtt_max),
+    .rtt_pending   (rtt_pending),
+    .tx_rec        (tx_rec),
+    .cancelled     (cancelled),
+    .xbar_cfg      (xbar_cfg)
+  );
+
+  lps_grant_tx #(
+    .CFG (CFG)
+  ) u_grant_tx (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .phase    (phase),
+    .slot     (slot),
+    .tx_rec   (tx_rec),
+    .link     (link),
+    .tx_valid (tx_valid),
+    .tx_word  (tx_word),
+    .ring_wr  (ring_wr)
+  );
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+
+  lps_csr #(
+    .CFG (CFG)
+  ) u_csr (
+    .pclk        (pclk),
+    .presetn     (presetn),
+    .psel        (psel),
+    .penable     (penable),
+    .pwrite      (pwrite),
+    .paddr       (paddr),
+    .pwdata      (pwdata),
+    .pstrb       (pstrb),
+    .pprot       (pprot),
+    .prdata      (prdata),
+    .pready      (pready),
+    .pslverr     (pslverr),
+    .irq         (irq),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .global_cfg  (global_cfg),
+    .port_cfg    (port_cfg),
+    .port_status (port_status),
+    .port_events (port_events),
+    .rtt_pending (rtt_pending),
+    .slot        (slot),
+    .credit      (credit),
+    .img_rd_req  (img_rd_req),
+    .img_rd_rsp  (img_rd_rsp)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_slot_start_once: assert property (@(posedge clk) disable iff (!rst_n)
+    slot_start |=> !slot_start [* (SLOT_CYCLES - 1)]);
+`endif
+
+endmodule
