@@ -300,6 +300,15 @@ LINK_RTT_ERR   Entered when the measured *r* is out of range. Behaves as
                LINK_DOWN.
 =============  ===============================================================
 
+The hold is exact. After core reset the port is in LINK_DOWN for slots 0 to
+63, and the word of slot 64 is the first one counted in LINK_TRAIN. A link
+that goes down on the word of slot *s* counts from the word of slot *s* + 65.
+A word in LINK_TRAIN that is good apart from its ``seq`` restarts the count
+at 1. The marker requested by the word of slot *a* departs in slot *a* + 1. An
+echo is awaited up to slot *d*\ :sub:`m` + 127, and without one the marker
+departs again in slot *d*\ :sub:`m` + 128. Setting force-down in LINK_TRAIN
+or LINK_MARKER returns the port to LINK_DOWN without an event.
+
 6.2 RTT measurement
 -------------------
 
@@ -445,7 +454,9 @@ position *x* reads that entry. For each valid grant (output *o*, class *c*):
 The first position that no accepted word has yet covered is *x*. The echo
 word covers *q*\ :sub:`m` and every accepted word covers the positions up to
 its ``seq``. The age of the oldest unresolved position in slot *s* is
-(*s* - *x*) mod 256, evaluated after the word of slot *s*.
+(*s* - *x*) mod 256, evaluated after the word of slot *s*. The link is forced
+down when this age is from 120 to 127. Larger values mean that no position is
+unresolved (255 at *r* = 0).
 A position is rewritten 128 slots after it was written, so a link whose
 oldest unresolved position reaches age 120 is forced down.
 
