@@ -50,3 +50,11 @@ test: $(TEST_TARGETS)
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# mutants (deliberate test bugs, applied to copies under $(BUILD)/mutants)
+# -----------------------------------------------------------------------------
+
+.PHONY: mutants
+mutants:
+	python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants

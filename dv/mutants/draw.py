@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw.py : draw one-line RTL mutants into the mutant table
+# =============================================================================
+"""Draw mutant lines with shuf and append them to mutants.tsv.
+
+Every row is a deliberate test bug. It is applied to a copy of rtl/ by run.py,
+never to the product. Rows already in the table are kept, and a new draw only
+adds rows.
+"""
+import argparse
+import pathlib
+import re
+import subprocess
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+# top-level case that each unit's mutants are run against
+UNIT_CASE = {"lps_link_rx": "link_faults", "lps_csr": "class_quanta", "lps_req": "class_quanta"}
+UNITS = ["lps_link_rx", "lps_voq_image", "lps_req", "lps_match", "lps_credit",
+         "lps_grant_tx", "lps_align", "lps_csr"]
+
+# fixed operator list, tried in this order from the row's starting point
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("lt-le", r"(?<![<=])<(?![<=])", "<="),
+    ("ge-gt", r">=", ">"),
+    ("inc-dec", r"\+ 1'b1|\+ 1\b", "- 1"),
+    ("dec-inc", r"- 1'b1|- 1\b", "+ 1"),
+    ("not-drop", r"!(?!=)", ""),
+    ("bitand-or", r"(?<![&])&(?![&])", "|"),
+    ("bitor-and", r"(?<![|])\|(?![|])", "&"),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+]
+CONTROL = re.compile(r"\b(if|case|state|else)\b|==|!=|&&|\|\|")
+SKIP = re.compile(r"^\s*(//|assert|a_\w+:|assume|cover|`|import|module|endmodule|input|output|"
+                  r"parameter|localparam|typedef)")
+
+
+def unit_of(path):
+    name = path.stem
+    for unit in sorted(UNITS, key=len, reverse=True):
+        if name == unit or name.startswith(unit + "_"):
+            return unit
+    return None
+
+
+def candidates():
+    rows = []
+    for path in sorted((ROOT / "rtl").glob("lps_*.sv")):
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        in_asserts = False
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            if "ifndef SYNTHESIS" in text:
+                in_asserts = True
+            if in_asserts or SKIP.match(text):
+                continue
+            code = text.split("//")[0]
+            if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                kind = "control" if CONTROL.search(code) else "data"
+                rows.append((unit, path.relative_to(ROOT).as_posix(), number, kind, code.rstrip()))
+    return rows
+
+
+def shuffled(rows, seed):
+    listing = "\n".join(str(index) for index in range(len(rows)))
+    source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
+                            capture_output=True, check=True).stdout
+    random_file = ROOT / "build/mutants/random_source"
+    random_file.parent.mkdir(parents=True, exist_ok=True)
+    random_file.write_bytes(source)
+    order = subprocess.run(["shuf", f"--random-source={random_file}"], input=listing,
+                           capture_output=True, text=True, check=True).stdout.split()
+    return [rows[int(index)] for index in order]
+
+
+def mutate(code, start):
+    for step in range(len(OPERATORS)):
+        name, pattern, replacement = OPERATORS[(start + step) % len(OPERATORS)]
+        match = re.search(pattern, code)
+        if match:
+            return name, code[:match.start()] + replacement + code[match.end():]
+    return None, None
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="lipsia-mutants-first-draw")
+    parser.add_argument("--test", default="light_random")
+    args = parser.parse_args()
+
+    existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
+    taken = {(line.split("\t")[2], line.split("\t")[6]) for line in existing}
+    rows = [row for row in shuffled(candidates(), args.seed)
+            if (row[1], row[4].strip()) not in taken]
+    control = [row for row in rows if row[3] == "control"]
+    data = [row for row in rows if row[3] == "data"]
+
+    picked = []
+    per_kind = args.count // 2
+    for pool in (control, data):
+        units_seen = {}
+        for row in pool:
+            if len([p for p in picked if p[3] == row[3]]) >= per_kind:
+                break
+            if units_seen.get(row[0], 0) >= max(2, per_kind // len(UNITS) + 1):
+                continue
+            units_seen[row[0]] = units_seen.get(row[0], 0) + 1
+            picked.append(row)
+
+    lines = existing[:]
+    for index, (unit, path, number, kind, code) in enumerate(picked, len(existing) + 1):
+        operator, new = mutate(code.strip(), index)
+        if operator is None:
+            continue
+        lines.append("\t".join([f"M{index:02d}", unit, path, str(number), kind, operator,
+                                code.strip(), new, UNIT_CASE.get(unit, args.test)]))
+    header = "id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest"
+    TABLE.write_text("\n".join([header] + lines) + "\n")
+    print(f"mutants: {len(lines) - len(existing)} drawn, {len(lines)} in table")
+
+
+if __name__ == "__main__":
+    main()
