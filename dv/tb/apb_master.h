@@ -1,0 +1,50 @@
+// =============================================================================
+// apb_master.h : APB4 master on pclk
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+#include <deque>
+
+namespace tb {
+
+struct ApbPins {
+  bool psel = false;
+  bool penable = false;
+  bool pwrite = false;
+  uint32_t paddr = 0;
+  uint32_t pwdata = 0;
+  uint32_t pstrb = 0;
+};
+
+struct ApbResult {
+  bool done = false;
+  bool error = false;
+  bool timeout = false;
+  uint32_t rdata = 0;
+};
+
+class ApbMaster {
+ public:
+  // One access at a time. The result is valid once done is set.
+  void start(bool write, uint32_t address, uint32_t data);
+  const ApbResult& result() const { return result_; }
+
+  // Called just before each rising edge of pclk with the slave outputs.
+  void rising_edge(bool pready, uint32_t prdata, bool pslverr);
+
+  const ApbPins& pins() const { return pins_; }
+
+ private:
+  static constexpr long kTimeoutCycles = 1000;
+
+  enum State { kIdle, kSetup, kAccess };
+  State state_ = kIdle;
+  bool pending_ = false;
+  ApbPins request_;
+  ApbPins pins_;
+  ApbResult result_;
+  long wait_cycles_ = 0;
+};
+
+}  // namespace tb

@@ -1,0 +1,288 @@
+// =============================================================================
+// case_file.cpp : top-level test case parser
+// =============================================================================
+#include "case_file.h"
+
+#include <fstream>
+#include <sstream>
+#include <stdexcept>
+
+#include "words.h"
+
+namespace tb {
+
+namespace {
+
+const std::set<std::string> kCheckNames = {"compare", "onetoone", "image", "xbar",
+                                           "cells",   "status"};
+
+struct LineReader {
+  std::string where;
+  std::istringstream in;
+
+  [[noreturn]] void fail(const std::string& what) const {
+    throw std::runtime_error(where + ": " + what);
+  }
+
+  std::string word() {
+    std::string text;
+    if (!(in >> text)) fail("missing argument");
+    return text;
+  }
+
+  bool more() {
+    in >> std::ws;
+    return !in.eof();
+  }
+
+  long integer() { return to_integer(word()); }
+
+  long to_integer(const std::string& text) {
+    try {
+      size_t used = 0;
+      const long value = std::stol(text, &used, 0);
+      if (used != text.size()) fail("bad number " + text);
+      return value;
+    } catch (const std::logic_error&) {
+      fail("bad number " + text);
+    }
+  }
+
+  double real() {
+    const std::string text = word();
+    try {
+      size_t used = 0;
+      const double value = std::stod(text, &used);
+      if (used != text.size()) fail("bad number " + text);
+      return value;
+    } catch (const std::logic_error&) {
+      fail("bad number " + text);
+    }
+  }
+
+  int port() {
+    const long value = integer();
+    if (value < 0 || value >= kPorts) fail("port out of range");
+    return static_cast<int>(value);
+  }
+
+  int tclass() {
+    const long value = integer();
+    if (value < 0 || value >= kClasses) fail("class out of range");
+    return static_cast<int>(value);
+  }
+
+  PortRange ports() {
+    const std::string text = word();
+    if (text == "all") return {0, kPorts - 1};
+    PortRange range;
+    try {
+      const size_t dash = text.find('-');
+      range.first = std::stoi(text.substr(0, dash));
+      range.last = dash == std::string::npos ? range.first : std::stoi(text.substr(dash + 1));
+    } catch (const std::logic_error&) {
+      fail("bad port range " + text);
+    }
+    if (range.first < 0 || range.last >= kPorts || range.first > range.last)
+      fail("bad port range " + text);
+    return range;
+  }
+};
+
+void parse_delay(LineReader& line, CaseSpec& spec) {
+  const std::string kind = line.word();
+  if (kind == "random") {
+    spec.delay.kind = DelaySpec::kRandom;
+  } else if (kind == "mixed") {
+    spec.delay.kind = DelaySpec::kMixed;
+  } else if (kind == "all") {
+    spec.delay.kind = DelaySpec::kAll;
+    spec.delay.grant = static_cast<int>(line.integer());
+    spec.delay.ingress = static_cast<int>(line.integer());
+  } else if (kind == "port") {
+    DelaySpec::Override entry{};
+    entry.port = line.port();
+    entry.grant = static_cast<int>(line.integer());
+    entry.ingress = static_cast<int>(line.integer());
+    spec.delay.overrides.push_back(entry);
+  } else {
+    line.fail("unknown delay pattern " + kind);
+  }
+}
+
+void parse_inject(LineReader& line, CaseSpec& spec) {
+  InjectSpec inject;
+  const std::string direction = line.word();
+  if (direction == "grant") inject.direction = InjectSpec::kGrant;
+  else if (direction == "ingress") inject.direction = InjectSpec::kIngress;
+  else if (direction == "both") inject.direction = InjectSpec::kBoth;
+  else line.fail("unknown link direction " + direction);
+  inject.ports = line.ports();
+
+  const std::string kind = line.word();
+  if (kind == "corrupt") {
+    inject.kind = InjectSpec::kCorrupt;
+    inject.rate = line.real();
+  } else if (kind == "drop") {
+    inject.kind = InjectSpec::kDrop;
+    inject.rate = line.real();
+  } else if (kind == "duplicate") {
+    inject.kind = InjectSpec::kDuplicate;
+    inject.rate = line.real();
+  } else if (kind == "stale") {
+    inject.kind = InjectSpec::kStale;
+    inject.rate = line.real();
+    inject.length = line.integer();
+  } else if (kind == "loss") {
+    inject.kind = InjectSpec::kLoss;
+    inject.at = line.integer();
+    inject.length = line.integer();
+  } else if (kind == "stale_marker") {
+    inject.kind = InjectSpec::kStaleMarker;
+    inject.length = line.integer();
+    if (inject.direction != InjectSpec::kIngress) line.fail("stale_marker is an ingress fault");
+  } else {
+    line.fail("unknown fault " + kind);
+  }
+  spec.injections.push_back(inject);
+}
+
+void parse_target(LineReader& line, CaseSpec& spec) {
+  TargetSpec target;
+  const std::string kind = line.word();
+  if (kind == "throughput") {
+    target.kind = TargetSpec::kThroughput;
+    target.value = line.real();
+  } else if (kind == "latency") {
+    target.kind = TargetSpec::kLatency;
+    target.port = line.port();
+    target.value = line.real();
+  } else if (kind == "served") {
+    target.kind = TargetSpec::kServed;
+    target.port = line.port();
+    target.out_port = line.port();
+    target.tclass = line.tclass();
+    target.within = line.integer();
+  } else if (kind == "share") {
+    target.kind = TargetSpec::kShare;
+    target.out_port = line.port();
+    target.tclass = line.tclass();
+    target.other_class = line.tclass();
+    target.value = line.real();
+    target.tolerance = line.real();
+  } else if (kind == "egress") {
+    target.kind = TargetSpec::kEgress;
+  } else {
+    line.fail("unknown target " + kind);
+  }
+  spec.targets.push_back(target);
+}
+
+}  // namespace
+
+uint64_t seed_hash(const std::string& text) {
+  uint64_t hash = 0xCBF29CE484222325ull;
+  for (const unsigned char c : text) {
+    hash ^= c;
+    hash *= 0x100000001B3ull;
+  }
+  return hash;
+}
+
+CaseSpec load_case(const std::string& path) {
+  std::ifstream file(path);
+  if (!file) throw std::runtime_error(path + ": cannot open");
+
+  CaseSpec spec;
+  const size_t slash = path.find_last_of('/');
+  spec.name = path.substr(slash == std::string::npos ? 0 : slash + 1);
+  spec.name = spec.name.substr(0, spec.name.find('.'));
+
+  std::string text;
+  int number = 0;
+  while (std::getline(file, text)) {
+    ++number;
+    text = text.substr(0, text.find('#'));
+    LineReader line{path + ":" + std::to_string(number), std::istringstream(text)};
+    if (!line.more()) continue;
+    const std::string key = line.word();
+
+    if (key == "seed") {
+      spec.seed = line.word();
+    } else if (key == "delay") {
+      parse_delay(line, spec);
+    } else if (key == "load") {
+      spec.load = line.real();
+    } else if (key == "burst") {
+      spec.burst = line.real();
+      if (spec.burst < 1.0) line.fail("mean burst length below 1");
+    } else if (key == "hotspot") {
+      spec.hotspot = line.real();
+    } else if (key == "classes") {
+      for (double& weight : spec.class_mix) weight = line.real();
+    } else if (key == "flow") {
+      FlowSpec flow;
+      flow.inputs = line.ports();
+      flow.out_port = line.port();
+      flow.tclass = line.tclass();
+      flow.load = line.real();
+      if (line.more()) {
+        if (line.word() != "cells") line.fail("expected cells");
+        flow.cells = line.integer();
+      }
+      spec.flows.push_back(flow);
+    } else if (key == "probe") {
+      while (line.more()) spec.probes.push_back(line.port());
+    } else if (key == "quantum") {
+      QuantumSpec quantum;
+      quantum.outputs = line.ports();
+      const std::string first = line.word();
+      if (first == "random") {
+        quantum.random = true;
+      } else {
+        quantum.quantum[1] = static_cast<int>(line.to_integer(first));
+        quantum.quantum[2] = static_cast<int>(line.integer());
+        quantum.quantum[3] = static_cast<int>(line.integer());
+      }
+      spec.quanta.push_back(quantum);
+    } else if (key == "pause") {
+      PauseSpec pause;
+      pause.outputs = line.ports();
+      pause.fraction = line.real();
+      pause.mean_length = line.real();
+      spec.pauses.push_back(pause);
+    } else if (key == "xoff") {
+      spec.xoff_threshold = static_cast<int>(line.integer());
+    } else if (key == "inject") {
+      parse_inject(line, spec);
+    } else if (key == "reset") {
+      if (line.word() != "core") line.fail("only a core reset is supported");
+      spec.core_reset_at = line.integer();
+    } else if (key == "slots") {
+      spec.slots = line.integer();
+    } else if (key == "drain") {
+      spec.drain = line.integer();
+    } else if (key == "measure") {
+      spec.warmup = line.integer();
+      spec.window = line.integer();
+    } else if (key == "target") {
+      parse_target(line, spec);
+    } else if (key == "check") {
+      while (line.more()) {
+        const std::string name = line.word();
+        if (!kCheckNames.count(name)) line.fail("unknown check " + name);
+        spec.checks.insert(name);
+      }
+    } else {
+      line.fail("unknown keyword " + key);
+    }
+    if (line.more()) line.fail("extra text after " + key);
+  }
+
+  if (spec.seed.empty()) throw std::runtime_error(path + ": no seed");
+  if (spec.check("cells") && spec.drain == 0)
+    throw std::runtime_error(path + ": the cells check needs a drain");
+  return spec;
+}
+
+}  // namespace tb

@@ -1,0 +1,103 @@
+// =============================================================================
+// case_file.h : top-level test case description
+// =============================================================================
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <set>
+#include <string>
+#include <vector>
+
+namespace tb {
+
+struct PortRange {
+  int first = 0;
+  int last = -1;
+  bool contains(int port) const { return port >= first && port <= last; }
+};
+
+struct DelaySpec {
+  enum Kind { kAll, kRandom, kMixed } kind = kRandom;
+  int grant = 32;
+  int ingress = 32;
+  struct Override { int port, grant, ingress; };
+  std::vector<Override> overrides;
+};
+
+struct FlowSpec {
+  PortRange inputs;
+  int out_port = 0;
+  int tclass = 0;
+  double load = 1.0;
+  long cells = 0;                 // per input, 0 for no limit
+};
+
+struct QuantumSpec {
+  PortRange outputs;
+  bool random = false;
+  std::array<int, 4> quantum{1, 1, 1, 1};
+};
+
+struct PauseSpec {
+  PortRange outputs;
+  double fraction = 0.0;
+  double mean_length = 1.0;
+};
+
+struct InjectSpec {
+  enum Direction { kGrant, kIngress, kBoth } direction = kBoth;
+  PortRange ports;
+  enum Kind { kCorrupt, kDrop, kDuplicate, kStale, kLoss, kStaleMarker } kind = kCorrupt;
+  double rate = 0.0;
+  long at = 0;                    // traffic slot of a loss run
+  long length = 0;                // loss run length, stale age, marker offset
+};
+
+struct TargetSpec {
+  enum Kind { kThroughput, kLatency, kServed, kShare, kEgress } kind = kThroughput;
+  double value = 0.0;
+  double tolerance = 0.0;
+  int port = 0;
+  int out_port = 0;
+  int tclass = 0;
+  int other_class = 0;
+  long within = 0;
+};
+
+struct CaseSpec {
+  std::string name;
+  std::string seed;
+  DelaySpec delay;
+
+  double load = 0.0;
+  double burst = 1.0;
+  double hotspot = 0.0;
+  std::array<double, 4> class_mix{1.0, 0.0, 0.0, 0.0};
+  std::vector<FlowSpec> flows;
+  std::vector<int> probes;
+  int probe_cells = 12;
+  int probe_gap = 24;
+
+  std::vector<QuantumSpec> quanta;
+  std::vector<PauseSpec> pauses;
+  int xoff_threshold = 16;
+  std::vector<InjectSpec> injections;
+  long core_reset_at = -1;
+
+  long slots = 1000;
+  long drain = 0;
+  long warmup = 0;
+  long window = 0;
+  std::vector<TargetSpec> targets;
+  std::set<std::string> checks;
+
+  bool check(const std::string& check_name) const { return checks.count(check_name) != 0; }
+};
+
+// Throws std::runtime_error with the file name and line on a bad line.
+CaseSpec load_case(const std::string& path);
+
+uint64_t seed_hash(const std::string& text);
+
+}  // namespace tb

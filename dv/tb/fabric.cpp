@@ -1,0 +1,95 @@
+// =============================================================================
+// fabric.cpp : crossbar and egress buffers
+// =============================================================================
+#include "fabric.h"
+
+#include <sstream>
+
+namespace tb {
+
+// ---------------------------------------------------------------------------
+// Egress buffer
+// ---------------------------------------------------------------------------
+Egress::Egress(const PauseSpec& pause, int xoff_threshold, uint64_t seed)
+    : xoff_threshold_(xoff_threshold), rng_(seed) {
+  if (pause.fraction > 0.0) {
+    pause_end_ = 1.0 / pause.mean_length;
+    pause_start_ = pause.fraction / (pause.mean_length * (1.0 - pause.fraction) + pause.fraction);
+  }
+}
+
+void Egress::receive(const Cell& cell) {
+  if (cell.null) {
+    ++freed_[cell.tclass];
+    return;
+  }
+  queue_[cell.tclass].push_back(cell);
+  ++occupancy_;
+  if (occupancy_ > peak_) peak_ = occupancy_;
+}
+
+bool Egress::drain(Cell& sent) {
+  if (paused_) {
+    paused_ = unit_(rng_) >= pause_end_;
+  } else if (pause_start_ > 0.0) {
+    paused_ = unit_(rng_) < pause_start_;
+  }
+  if (occupancy_ >= xoff_threshold_) ++xoff_slots_;
+  if (paused_) return false;
+
+  for (int c = 0; c < kClasses; ++c) {
+    if (queue_[c].empty()) continue;
+    sent = queue_[c].front();
+    queue_[c].pop_front();
+    ++freed_[c];
+    --occupancy_;
+    return true;
+  }
+  return false;
+}
+
+EgressReport Egress::report() const {
+  EgressReport report;
+  report.xoff = occupancy_ >= xoff_threshold_;
+  report.freed = freed_;
+  for (int c = 0; c < kClasses; ++c) report.empty[c] = queue_[c].empty();
+  return report;
+}
+
+// ---------------------------------------------------------------------------
+// Crossbar
+// ---------------------------------------------------------------------------
+void Crossbar::switch_cells(long slot, unsigned epoch, const XbarConfig& config,
+                            const std::vector<Cell>& cells, std::vector<Egress>& egress,
+                            std::vector<std::string>& errors) {
+  std::vector<std::array<bool, kPorts>> used(engines_);
+  for (auto& row : used) row.fill(false);
+
+  for (const Cell& cell : cells) {
+    if (cell.epoch != epoch) {
+      ++reset_losses_;
+      continue;
+    }
+    const XbarEntry& entry = config[cell.engine][cell.out_port];
+    bool& taken = used[cell.engine][cell.out_port];
+    if (!entry.valid || entry.in_port != cell.in_port || taken) {
+      std::ostringstream text;
+      text << "slot " << slot << " cell " << cell.id << " from input " << cell.in_port
+           << " to output " << cell.out_port << " sub-slot " << cell.engine
+           << " finds configuration "
+           << (entry.valid ? "input " + std::to_string(entry.in_port) : std::string("invalid"))
+           << (taken ? " already used" : "");
+      errors.push_back(text.str());
+      continue;
+    }
+    taken = true;
+    if (cell.null) ++null_cells_;
+    egress[cell.out_port].receive(cell);
+  }
+
+  for (int e = 0; e < engines_; ++e)
+    for (int o = 0; o < kPorts; ++o)
+      if (config[e][o].valid && !used[e][o]) ++unused_configs_;
+}
+
+}  // namespace tb

@@ -1,0 +1,75 @@
+// =============================================================================
+// fabric.h : crossbar and egress buffers
+// =============================================================================
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "case_file.h"
+#include "line_card.h"
+#include "traffic.h"
+
+namespace tb {
+
+struct XbarEntry {
+  bool valid = false;
+  int in_port = 0;
+};
+
+using XbarConfig = std::vector<std::array<XbarEntry, kPorts>>;  // [engine][output]
+
+class Egress {
+ public:
+  Egress(const PauseSpec& pause, int xoff_threshold, uint64_t seed);
+
+  void receive(const Cell& cell);
+
+  // Downstream side of one slot, true when a cell was sent on.
+  bool drain(Cell& sent);
+
+  EgressReport report() const;
+  int occupancy() const { return occupancy_; }
+  int peak() const { return peak_; }
+  long xoff_slots() const { return xoff_slots_; }
+
+ private:
+  std::array<std::deque<Cell>, kClasses> queue_;
+  std::array<int, kClasses> freed_{};
+  int occupancy_ = 0;
+  int peak_ = 0;
+  int xoff_threshold_;
+  double pause_start_ = 0.0;
+  double pause_end_ = 1.0;
+  bool paused_ = false;
+  long xoff_slots_ = 0;
+  std::mt19937_64 rng_;
+  std::uniform_real_distribution<double> unit_{0.0, 1.0};
+};
+
+class Crossbar {
+ public:
+  explicit Crossbar(int engines) : engines_(engines) {}
+
+  // Switch the cells reaching the crossbar in one slot. Faults go to
+  // `errors`. Cells of an earlier scheduler epoch are counted and dropped.
+  void switch_cells(long slot, unsigned epoch, const XbarConfig& config,
+                    const std::vector<Cell>& cells, std::vector<Egress>& egress,
+                    std::vector<std::string>& errors);
+
+  long null_cells() const { return null_cells_; }
+  long reset_losses() const { return reset_losses_; }
+  long unused_configs() const { return unused_configs_; }
+
+ private:
+  int engines_;
+  long null_cells_ = 0;
+  long reset_losses_ = 0;
+  long unused_configs_ = 0;
+};
+
+}  // namespace tb

@@ -1,0 +1,62 @@
+// =============================================================================
+// link.cpp : control link delay line with fault injection
+// =============================================================================
+#include "link.h"
+
+#include "words.h"
+
+namespace tb {
+
+Link::Link(int delay, uint64_t seed) : line_(delay), rng_(seed) {}
+
+void Link::plant_stale_seq(long slots_ahead, int seq) {
+  planted_in_ = slots_ahead;
+  planted_seq_ = seq;
+}
+
+LinkWord Link::transfer(const LinkWord& sent, long traffic_slot) {
+  LinkWord out = line_.transfer(sent);
+  const LinkWord clean = out;
+
+  // faults at the receiving end
+  bool faulty = false;
+  for (const LinkFaults::Run& run : faults_.losses)
+    if (traffic_slot >= run.first && traffic_slot <= run.last) {
+      out.valid = false;
+      faulty = true;
+    }
+  if (!faulty && faults_.drop > 0.0 && unit_(rng_) < faults_.drop) {
+    out.valid = false;
+    faulty = true;
+  }
+  if (!faulty && faults_.duplicate > 0.0 && !history_.empty() &&
+      unit_(rng_) < faults_.duplicate) {
+    out = history_.back();
+    faulty = true;
+  }
+  if (!faulty && faults_.stale > 0.0 && static_cast<long>(history_.size()) >= faults_.stale_age &&
+      unit_(rng_) < faults_.stale) {
+    out = history_[history_.size() - faults_.stale_age];
+    faulty = true;
+  }
+  if (!faulty && out.valid && faults_.corrupt > 0.0 && unit_(rng_) < faults_.corrupt) {
+    out.word ^= uint64_t{1} << (rng_() % 64);
+    faulty = true;
+  }
+  if (planted_in_ == 0) {
+    IngressWord stale = decode_ingress(out.word);
+    stale.seq = planted_seq_;
+    stale.marker_echo = false;
+    out.valid = true;
+    out.word = encode(stale);
+    faulty = true;
+  }
+  if (planted_in_ >= 0) --planted_in_;
+  if (faulty) ++faults_applied_;
+
+  history_.push_back(clean);
+  if (history_.size() > 256) history_.pop_front();
+  return out;
+}
+
+}  // namespace tb

@@ -1,0 +1,77 @@
+// =============================================================================
+// link.h : control link delay line with fault injection
+// =============================================================================
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <random>
+#include <vector>
+
+namespace tb {
+
+struct LinkWord {
+  bool valid = false;
+  uint64_t word = 0;
+  unsigned epoch = 0;
+};
+
+// Cells on the data path travel beside the ingress word, with no faults.
+template <typename T>
+class DelayLine {
+ public:
+  explicit DelayLine(int delay) : delay_(delay) {}
+
+  T transfer(T sent) {
+    line_.push_back(std::move(sent));
+    if (static_cast<int>(line_.size()) <= delay_) return T{};
+    T out = std::move(line_.front());
+    line_.pop_front();
+    return out;
+  }
+
+  const std::deque<T>& contents() const { return line_; }
+
+ private:
+  int delay_;
+  std::deque<T> line_;
+};
+
+struct LinkFaults {
+  double corrupt = 0.0;
+  double drop = 0.0;
+  double duplicate = 0.0;
+  double stale = 0.0;
+  long stale_age = 1;
+  struct Run { long first, last; };
+  std::vector<Run> losses;        // traffic slots, inclusive
+  int marker_offset = -1;         // stale word this many slots before the echo
+};
+
+class Link {
+ public:
+  Link(int delay, uint64_t seed);
+
+  LinkFaults& faults() { return faults_; }
+
+  // Push the word sent in this slot and return the one delivered.
+  LinkWord transfer(const LinkWord& sent, long traffic_slot);
+
+  // Replace the word delivered `slots_ahead` slots from now by a copy with
+  // good CRC that carries `seq` and no marker echo.
+  void plant_stale_seq(long slots_ahead, int seq);
+
+  long faults_applied() const { return faults_applied_; }
+
+ private:
+  DelayLine<LinkWord> line_;
+  std::deque<LinkWord> history_;
+  std::mt19937_64 rng_;
+  std::uniform_real_distribution<double> unit_{0.0, 1.0};
+  LinkFaults faults_;
+  long planted_in_ = -1;
+  int planted_seq_ = 0;
+  long faults_applied_ = 0;
+};
+
+}  // namespace tb
