@@ -9,86 +9,86 @@ package lps_pkg;
   // ===========================================================================
 
   typedef struct packed {
-    int unsigned ports;          // crossbar ports, also inputs and outputs
-    int unsigned classes;        // traffic classes, class 0 is strict
-    int unsigned engines;        // matchings per slot
-    int unsigned ring_depth;     // history ring positions per input
-    int unsigned grant_delay;    // grant delay line rows (slots)
-    int unsigned xbar_rows;      // crossbar delay line rows (slots)
-    int unsigned max_rtt;        // design maximum of R
-    int unsigned op_queue_words; // operation queue depth per input
-    int unsigned build_id;       // value of the BUILD_ID register
+    int unsigned ports;           // crossbar ports, also inputs and outputs
+    int unsigned classes;         // traffic classes, class 0 is strict
+    int unsigned engines;         // matchings per slot
+    int unsigned ring_depth;      // history ring positions per input
+    int unsigned grant_delay;     // grant delay line rows (slots)
+    int unsigned xbar_rows;       // crossbar delay line rows (slots)
+    int unsigned max_rtt;         // design maximum of R
+    int unsigned op_queue_words;  // operation queue depth per input
+    int unsigned build_id;        // value of the BUILD_ID register
   } lps_cfg_t;
 
   localparam lps_cfg_t LPS_CFG_IQ64 = '{
-    ports:          64,
-    classes:        4,
-    engines:        1,
-    ring_depth:     128,
-    grant_delay:    64,
-    xbar_rows:      128,
-    max_rtt:        64,
-    op_queue_words: 8,
-    build_id:       32'h4C50_0164
+      ports: 64,
+      classes: 4,
+      engines: 1,
+      ring_depth: 128,
+      grant_delay: 64,
+      xbar_rows: 128,
+      max_rtt: 64,
+      op_queue_words: 8,
+      build_id: 32'h4C50_0164
   };
 
   localparam lps_cfg_t LPS_CFG_CIOQ2 = '{
-    ports:          64,
-    classes:        4,
-    engines:        2,
-    ring_depth:     128,
-    grant_delay:    64,
-    xbar_rows:      128,
-    max_rtt:        64,
-    op_queue_words: 8,
-    build_id:       32'h4C50_0264
+      ports: 64,
+      classes: 4,
+      engines: 2,
+      ring_depth: 128,
+      grant_delay: 64,
+      xbar_rows: 128,
+      max_rtt: 64,
+      op_queue_words: 8,
+      build_id: 32'h4C50_0264
   };
 
   localparam lps_cfg_t LPS_CFG_FORMAL = '{
-    ports:          4,
-    classes:        2,
-    engines:        1,
-    ring_depth:     128,
-    grant_delay:    64,
-    xbar_rows:      128,
-    max_rtt:        64,
-    op_queue_words: 8,
-    build_id:       32'h4C50_0004
+      ports: 4,
+      classes: 2,
+      engines: 1,
+      ring_depth: 128,
+      grant_delay: 64,
+      xbar_rows: 128,
+      max_rtt: 64,
+      op_queue_words: 8,
+      build_id: 32'h4C50_0004
   };
 
   // ===========================================================================
   // Fixed field widths
   // ===========================================================================
 
-  localparam int unsigned PORT_W    = 6;   // port index in words and records
-  localparam int unsigned CLASS_W   = 2;
-  localparam int unsigned VOQ_W     = PORT_W + CLASS_W;  // {output, class}
-  localparam int unsigned SEQ_W     = 8;
-  localparam int unsigned POS_W     = 7;   // history ring position
-  localparam int unsigned COUNT_W   = 9;   // image count I and in-flight N
+  localparam int unsigned PORT_W = 6;  // port index in words and records
+  localparam int unsigned CLASS_W = 2;
+  localparam int unsigned VOQ_W = PORT_W + CLASS_W;  // {output, class}
+  localparam int unsigned SEQ_W = 8;
+  localparam int unsigned POS_W = 7;  // history ring position
+  localparam int unsigned COUNT_W = 9;  // image count I and in-flight N
   localparam int unsigned COUNT_MAX = 511;
-  localparam int unsigned RTT_W     = 7;   // R and r, 0 to 127
-  localparam int unsigned DELAY_W   = 6;   // per-port delay, 0 to 63
+  localparam int unsigned RTT_W = 7;  // R and r, 0 to 127
+  localparam int unsigned DELAY_W = 6;  // per-port delay, 0 to 63
   localparam int unsigned QUANTUM_W = 4;
-  localparam int unsigned CREDIT_W  = 8;   // 0 to 128
-  localparam int unsigned SLOT_W    = 16;  // free-running slot number
-  localparam int unsigned PHASE_W   = 3;
+  localparam int unsigned CREDIT_W = 8;  // 0 to 128
+  localparam int unsigned SLOT_W = 16;  // free-running slot number
+  localparam int unsigned PHASE_W = 3;
   localparam int unsigned SLOT_CYCLES = 8;
 
   localparam int unsigned WORD_W = 64;
-  localparam int unsigned CRC_W  = 16;
+  localparam int unsigned CRC_W = 16;
 
   // ===========================================================================
   // Slot phases
   // ===========================================================================
 
-  localparam logic [PHASE_W-1:0] PH_RX_SAMPLE  = 3'd0;  // link words sampled
-  localparam logic [PHASE_W-1:0] PH_RX_OPS     = 3'd2;  // decoded word ops valid
-  localparam logic [PHASE_W-1:0] PH_COMMIT_A   = 3'd3;  // engine A validation
-  localparam logic [PHASE_W-1:0] PH_SAMPLE_A   = 3'd4;  // engine A request sampling
-  localparam logic [PHASE_W-1:0] PH_COMMIT_B   = 3'd7;  // engine B validation
-  localparam logic [PHASE_W-1:0] PH_SAMPLE_B   = 3'd0;  // engine B request sampling
-  localparam logic [PHASE_W-1:0] PH_TX_DRIVE   = 3'd0;  // grant words on tx ports
+  localparam logic [PHASE_W-1:0] PH_RX_SAMPLE = 3'd0;  // link words sampled
+  localparam logic [PHASE_W-1:0] PH_RX_OPS = 3'd2;  // decoded word ops valid
+  localparam logic [PHASE_W-1:0] PH_COMMIT_A = 3'd3;  // engine A validation
+  localparam logic [PHASE_W-1:0] PH_SAMPLE_A = 3'd4;  // engine A request sampling
+  localparam logic [PHASE_W-1:0] PH_COMMIT_B = 3'd7;  // engine B validation
+  localparam logic [PHASE_W-1:0] PH_SAMPLE_B = 3'd0;  // engine B request sampling
+  localparam logic [PHASE_W-1:0] PH_TX_DRIVE = 3'd0;  // grant words on tx ports
 
   // slots from the sampling slot of a matching to the departure of its grant
   // word at delay 0
@@ -128,12 +128,12 @@ package lps_pkg;
 
   // grant word, scheduler to line card
   typedef struct packed {
-    logic [SEQ_W-1:0] seq;        // 63:56
-    logic             marker;     // 55
-    lps_grant_t       grant_a;    // 54:46
-    lps_grant_t       grant_b;    // 45:37
-    logic [20:0]      reserved;   // 36:16
-    logic [CRC_W-1:0] crc;        // 15:0
+    logic [SEQ_W-1:0] seq;       // 63:56
+    logic             marker;    // 55
+    lps_grant_t       grant_a;   // 54:46
+    lps_grant_t       grant_b;   // 45:37
+    logic [20:0]      reserved;  // 36:16
+    logic [CRC_W-1:0] crc;       // 15:0
   } lps_grant_word_t;
 
   // crossbar configuration of one output
@@ -149,17 +149,17 @@ package lps_pkg;
   // ===========================================================================
 
   typedef enum logic [2:0] {
-    LINK_DOWN    = 3'd0,   // hold after reset or a flap
-    LINK_TRAIN   = 3'd1,   // counting consecutive good words
-    LINK_MARKER  = 3'd2,   // marker sent, waiting for its echo
-    LINK_UP      = 3'd3,   // aligned and in matching
-    LINK_RTT_ERR = 3'd4    // measured r out of range
+    LINK_DOWN    = 3'd0,  // hold after reset or a flap
+    LINK_TRAIN   = 3'd1,  // counting consecutive good words
+    LINK_MARKER  = 3'd2,  // marker sent, waiting for its echo
+    LINK_UP      = 3'd3,  // aligned and in matching
+    LINK_RTT_ERR = 3'd4   // measured r out of range
   } lps_link_state_e;
 
   typedef enum logic [1:0] {
     AUDIT_IDLE  = 2'd0,
-    AUDIT_MASK  = 2'd1,    // class masked, waiting out the drain time
-    AUDIT_EMPTY = 2'd2     // drain time over, waiting for an empty report
+    AUDIT_MASK  = 2'd1,  // class masked, waiting out the drain time
+    AUDIT_EMPTY = 2'd2   // drain time over, waiting for an empty report
   } lps_audit_state_e;
 
   // ===========================================================================
@@ -170,7 +170,7 @@ package lps_pkg;
   typedef struct packed {
     logic               valid;
     logic [SEQ_W-1:0]   seq;
-    logic               res_valid;     // positions res_first to seq resolve
+    logic               res_valid;   // positions res_first to seq resolve
     logic [SEQ_W-1:0]   res_first;
     logic [2:0]         status;
     logic [COUNT_W-1:0] snap_count;
@@ -217,10 +217,10 @@ package lps_pkg;
 
   // request of one (input, output) pair, lps_req to lps_match
   typedef struct packed {
-    logic               full;          // pair requests in iterations 2 and 3
-    logic               first;         // pair requests in iteration 1
-    logic               tier0;         // presented class is class 0
-    logic [CLASS_W-1:0] tclass;        // presented class
+    logic               full;    // pair requests in iterations 2 and 3
+    logic               first;   // pair requests in iteration 1
+    logic               tier0;   // presented class is class 0
+    logic [CLASS_W-1:0] tclass;  // presented class
   } lps_pair_req_t;
 
   // resolution event of one granted position, lps_voq_image to lps_credit
@@ -247,19 +247,19 @@ package lps_pkg;
 
   // global controls, lps_csr to the core
   typedef struct packed {
-    logic               enable;
-    logic [RTT_W-1:0]   rtt_max;       // R
-    logic [7:0]         up_thresh;
-    logic [7:0]         down_thresh;
-    logic [7:0]         down_window;
+    logic                enable;
+    logic [RTT_W-1:0]    rtt_max;      // R
+    logic [7:0]          up_thresh;
+    logic [7:0]          down_thresh;
+    logic [7:0]          down_window;
     logic [CREDIT_W-1:0] credit_cap;
   } lps_global_cfg_t;
 
   // per-port controls, lps_csr to the core
   typedef struct packed {
-    logic                                enable;
-    logic                                force_down;
-    logic [3:1][QUANTUM_W-1:0]           quantum;   // output deficit quanta
+    logic                      enable;
+    logic                      force_down;
+    logic [3:1][QUANTUM_W-1:0] quantum;     // output deficit quanta
   } lps_port_cfg_t;
 
   // per-port status, core to lps_csr

@@ -5,34 +5,34 @@
 module lps_top
   import lps_pkg::*;
 #(
-  parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-  localparam int unsigned P = CFG.ports,
-  localparam int unsigned C = CFG.classes,
-  localparam int unsigned E = CFG.engines
+    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
+    localparam int unsigned P = CFG.ports,
+    localparam int unsigned C = CFG.classes,
+    localparam int unsigned E = CFG.engines
 ) (
-  input  logic                            clk,
-  input  logic                            rst_n,
-  input  logic                            pclk,
-  input  logic                            presetn,
+    input logic clk,
+    input logic rst_n,
+    input logic pclk,
+    input logic presetn,
 
-  input  logic [P-1:0]                    rx_valid,
-  input  logic [P-1:0][WORD_W-1:0]        rx_word,
-  output logic [P-1:0]                    tx_valid,
-  output logic [P-1:0][WORD_W-1:0]        tx_word,
-  output logic                            slot_start,
-  output lps_xbar_t [E-1:0][P-1:0]        xbar_cfg,
+    input  logic      [P-1:0]             rx_valid,
+    input  logic      [P-1:0][WORD_W-1:0] rx_word,
+    output logic      [P-1:0]             tx_valid,
+    output logic      [P-1:0][WORD_W-1:0] tx_word,
+    output logic                          slot_start,
+    output lps_xbar_t [E-1:0][     P-1:0] xbar_cfg,
 
-  input  logic                            psel,
-  input  logic                            penable,
-  input  logic                            pwrite,
-  input  logic [13:0]                     paddr,
-  input  logic [31:0]                     pwdata,
-  input  logic [3:0]                      pstrb,
-  input  logic [2:0]                      pprot,
-  output logic [31:0]                     prdata,
-  output logic                            pready,
-  output logic                            pslverr,
-  output logic                            irq
+    input  logic        psel,
+    input  logic        penable,
+    input  logic        pwrite,
+    input  logic [13:0] paddr,
+    input  logic [31:0] pwdata,
+    input  logic [ 3:0] pstrb,
+    input  logic [ 2:0] pprot,
+    output logic [31:0] prdata,
+    output logic        pready,
+    output logic        pslverr,
+    output logic        irq
 );
 
   // ===========================================================================
@@ -40,7 +40,7 @@ module lps_top
   // ===========================================================================
 
   logic [PHASE_W-1:0] phase;
-  logic [SLOT_W-1:0]  slot;
+  logic [ SLOT_W-1:0] slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -58,40 +58,40 @@ module lps_top
   // Unit interconnect
   // ===========================================================================
 
-  lps_global_cfg_t                   global_cfg;
-  lps_port_cfg_t    [P-1:0]          port_cfg;
-  lps_port_status_t [P-1:0]          port_status;
-  lps_port_events_t [P-1:0]          port_events;
-  lps_port_events_t [P-1:0]          rx_events;
+  lps_global_cfg_t                                   global_cfg;
+  lps_port_cfg_t    [    P-1:0]                      port_cfg;
+  lps_port_status_t [    P-1:0]                      port_status;
+  lps_port_events_t [    P-1:0]                      port_events;
+  lps_port_events_t [    P-1:0]                      rx_events;
 
-  lps_rx_ops_t      [P-1:0]          rx_ops;
-  lps_link_t        [P-1:0]          link;
-  logic             [P-1:0]          link_down;
-  logic             [P-1:0]          queue_full;
+  lps_rx_ops_t      [    P-1:0]                      rx_ops;
+  lps_link_t        [    P-1:0]                      link;
+  logic             [    P-1:0]                      link_down;
+  logic             [    P-1:0]                      queue_full;
 
-  logic [RTT_W-1:0]                  rtt_max;
-  logic                              rtt_pending;
+  logic             [RTT_W-1:0]                      rtt_max;
+  logic                                              rtt_pending;
 
-  logic [P-1:0][P-1:0][C-1:0]        nonempty;
-  lps_res_evt_t     [P-1:0]          res_evt;
-  lps_ring_wr_t     [P-1:0]          ring_wr;
-  lps_img_rd_req_t                   img_rd_req;
-  lps_img_rd_rsp_t                   img_rd_rsp;
+  logic             [    P-1:0][P-1:0][       C-1:0] nonempty;
+  lps_res_evt_t     [    P-1:0]                      res_evt;
+  lps_ring_wr_t     [    P-1:0]                      ring_wr;
+  lps_img_rd_req_t                                   img_rd_req;
+  lps_img_rd_rsp_t                                   img_rd_rsp;
 
-  logic [P-1:0][C-1:0]               class_ok;
-  logic [E-1:0][P-1:0][C-1:0]        credit_ok;
-  logic [P-1:0][C-1:0][CREDIT_W-1:0] credit;
-  logic [P-1:0][3:0]                 audit;
+  logic             [    P-1:0][C-1:0]               class_ok;
+  logic             [    E-1:0][P-1:0][       C-1:0] credit_ok;
+  logic             [    P-1:0][C-1:0][CREDIT_W-1:0] credit;
+  logic             [    P-1:0][  3:0]               audit;
 
-  lps_pair_req_t    [P-1:0][P-1:0]   pair_req;
+  lps_pair_req_t    [    P-1:0][P-1:0]               pair_req;
 
-  lps_grant_t       [E-1:0][P-1:0]   accept;
-  lps_grant_t       [E-1:0][P-1:0]   commit;
-  lps_xbar_t        [E-1:0][P-1:0]   commit_xbar;
-  logic             [E-1:0]          commit_strobe;
+  lps_grant_t       [    E-1:0][P-1:0]               accept;
+  lps_grant_t       [    E-1:0][P-1:0]               commit;
+  lps_xbar_t        [    E-1:0][P-1:0]               commit_xbar;
+  logic             [    E-1:0]                      commit_strobe;
 
-  lps_grant_t       [E-1:0][P-1:0]   tx_rec;
-  lps_grant_t       [E-1:0][P-1:0]   cancelled;
+  lps_grant_t       [    E-1:0][P-1:0]               tx_rec;
+  lps_grant_t       [    E-1:0][P-1:0]               cancelled;
 
   // ===========================================================================
   // Ingress links
@@ -99,22 +99,22 @@ module lps_top
 
   for (genvar p = 0; p < P; p++) begin : g_link
     lps_link_rx #(
-      .CFG (CFG)
+        .CFG(CFG)
     ) u_link_rx (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .phase      (phase),
-      .slot       (slot),
-      .rx_valid   (rx_valid[p]),
-      .rx_word    (rx_word[p]),
-      .global_cfg (global_cfg),
-      .port_cfg   (port_cfg[p]),
-      .rtt_max    (rtt_max),
-      .hold       (rtt_pending),
-      .queue_full (queue_full[p]),
-      .ops        (rx_ops[p]),
-      .link       (link[p]),
-      .events     (rx_events[p])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .phase     (phase),
+        .slot      (slot),
+        .rx_valid  (rx_valid[p]),
+        .rx_word   (rx_word[p]),
+        .global_cfg(global_cfg),
+        .port_cfg  (port_cfg[p]),
+        .rtt_max   (rtt_max),
+        .hold      (rtt_pending),
+        .queue_full(queue_full[p]),
+        .ops       (rx_ops[p]),
+        .link      (link[p]),
+        .events    (rx_events[p])
     );
 
     assign link_down[p] = link[p].went_down;
@@ -126,13 +126,13 @@ module lps_top
     end
 
     assign port_status[p] = '{
-      state:   link[p].state,
-      suspect: link[p].suspect,
-      rtt:     link[p].rtt,
-      delay:   link[p].delay,
-      xoff:    link[p].xoff,
-      audit:   audit[p]
-    };
+            state: link[p].state,
+            suspect: link[p].suspect,
+            rtt: link[p].rtt,
+            delay: link[p].delay,
+            xoff: link[p].xoff,
+            audit: audit[p]
+        };
   end
 
   // ===========================================================================
@@ -140,21 +140,21 @@ module lps_top
   // ===========================================================================
 
   lps_voq_image #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_voq_image (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .phase      (phase),
-    .rx_ops     (rx_ops),
-    .link_down  (link_down),
-    .queue_full (queue_full),
-    .ring_wr    (ring_wr),
-    .accept     (accept),
-    .commit     (commit),
-    .nonempty   (nonempty),
-    .res_evt    (res_evt),
-    .img_rd_req (img_rd_req),
-    .img_rd_rsp (img_rd_rsp)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .phase     (phase),
+      .rx_ops    (rx_ops),
+      .link_down (link_down),
+      .queue_full(queue_full),
+      .ring_wr   (ring_wr),
+      .accept    (accept),
+      .commit    (commit),
+      .nonempty  (nonempty),
+      .res_evt   (res_evt),
+      .img_rd_req(img_rd_req),
+      .img_rd_rsp(img_rd_rsp)
   );
 
   // ===========================================================================
@@ -162,20 +162,20 @@ module lps_top
   // ===========================================================================
 
   lps_credit #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_credit (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .phase      (phase),
-    .link       (link),
-    .global_cfg (global_cfg),
-    .commit     (commit),
-    .res_evt    (res_evt),
-    .cancelled  (cancelled),
-    .class_ok   (class_ok),
-    .credit_ok  (credit_ok),
-    .credit     (credit),
-    .audit      (audit)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .phase     (phase),
+      .link      (link),
+      .global_cfg(global_cfg),
+      .commit    (commit),
+      .res_evt   (res_evt),
+      .cancelled (cancelled),
+      .class_ok  (class_ok),
+      .credit_ok (credit_ok),
+      .credit    (credit),
+      .audit     (audit)
   );
 
   // ===========================================================================
@@ -183,36 +183,36 @@ module lps_top
   // ===========================================================================
 
   lps_req #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_req (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .phase      (phase),
-    .global_cfg (global_cfg),
-    .port_cfg   (port_cfg),
-    .link       (link),
-    .nonempty   (nonempty),
-    .class_ok   (class_ok),
-    .commit     (commit),
-    .pair_req   (pair_req)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .phase     (phase),
+      .global_cfg(global_cfg),
+      .port_cfg  (port_cfg),
+      .link      (link),
+      .nonempty  (nonempty),
+      .class_ok  (class_ok),
+      .commit    (commit),
+      .pair_req  (pair_req)
   );
 
   for (genvar e = 0; e < E; e++) begin : g_engine
     lps_match #(
-      .CFG    (CFG),
-      .ENGINE (e)
+        .CFG   (CFG),
+        .ENGINE(e)
     ) u_match (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .phase         (phase),
-      .slot          (slot),
-      .pair_req      (pair_req),
-      .nonempty      (nonempty),
-      .credit_ok     (credit_ok[e]),
-      .accept        (accept[e]),
-      .commit        (commit[e]),
-      .commit_xbar   (commit_xbar[e]),
-      .commit_strobe (commit_strobe[e])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .phase        (phase),
+        .slot         (slot),
+        .pair_req     (pair_req),
+        .nonempty     (nonempty),
+        .credit_ok    (credit_ok[e]),
+        .accept       (accept[e]),
+        .commit       (commit[e]),
+        .commit_xbar  (commit_xbar[e]),
+        .commit_strobe(commit_strobe[e])
     );
   end
 
@@ -221,36 +221,36 @@ module lps_top
   // ===========================================================================
 
   lps_align #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_align (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .phase         (phase),
-    .slot          (slot),
-    .commit        (commit),
-    .commit_xbar   (commit_xbar),
-    .commit_strobe (commit_strobe),
-    .link          (link),
-    .rtt_cfg       (global_cfg.rtt_max),
-    .rtt_max       (rtt_max),
-    .rtt_pending   (rtt_pending),
-    .tx_rec        (tx_rec),
-    .cancelled     (cancelled),
-    .xbar_cfg      (xbar_cfg)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .phase        (phase),
+      .slot         (slot),
+      .commit       (commit),
+      .commit_xbar  (commit_xbar),
+      .commit_strobe(commit_strobe),
+      .link         (link),
+      .rtt_cfg      (global_cfg.rtt_max),
+      .rtt_max      (rtt_max),
+      .rtt_pending  (rtt_pending),
+      .tx_rec       (tx_rec),
+      .cancelled    (cancelled),
+      .xbar_cfg     (xbar_cfg)
   );
 
   lps_grant_tx #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_grant_tx (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .phase    (phase),
-    .slot     (slot),
-    .tx_rec   (tx_rec),
-    .link     (link),
-    .tx_valid (tx_valid),
-    .tx_word  (tx_word),
-    .ring_wr  (ring_wr)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .phase   (phase),
+      .slot    (slot),
+      .tx_rec  (tx_rec),
+      .link    (link),
+      .tx_valid(tx_valid),
+      .tx_word (tx_word),
+      .ring_wr (ring_wr)
   );
 
   // ===========================================================================
@@ -258,32 +258,32 @@ module lps_top
   // ===========================================================================
 
   lps_csr #(
-    .CFG (CFG)
+      .CFG(CFG)
   ) u_csr (
-    .pclk        (pclk),
-    .presetn     (presetn),
-    .psel        (psel),
-    .penable     (penable),
-    .pwrite      (pwrite),
-    .paddr       (paddr),
-    .pwdata      (pwdata),
-    .pstrb       (pstrb),
-    .pprot       (pprot),
-    .prdata      (prdata),
-    .pready      (pready),
-    .pslverr     (pslverr),
-    .irq         (irq),
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .global_cfg  (global_cfg),
-    .port_cfg    (port_cfg),
-    .port_status (port_status),
-    .port_events (port_events),
-    .rtt_pending (rtt_pending),
-    .slot        (slot),
-    .credit      (credit),
-    .img_rd_req  (img_rd_req),
-    .img_rd_rsp  (img_rd_rsp)
+      .pclk       (pclk),
+      .presetn    (presetn),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .pwdata     (pwdata),
+      .pstrb      (pstrb),
+      .pprot      (pprot),
+      .prdata     (prdata),
+      .pready     (pready),
+      .pslverr    (pslverr),
+      .irq        (irq),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .global_cfg (global_cfg),
+      .port_cfg   (port_cfg),
+      .port_status(port_status),
+      .port_events(port_events),
+      .rtt_pending(rtt_pending),
+      .slot       (slot),
+      .credit     (credit),
+      .img_rd_req (img_rd_req),
+      .img_rd_rsp (img_rd_rsp)
   );
 
   // ===========================================================================
@@ -291,7 +291,8 @@ module lps_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  a_slot_start_once: assert property (@(posedge clk) disable iff (!rst_n)
+  a_slot_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
     slot_start |=> !slot_start [* (SLOT_CYCLES - 1)]);
 `endif
 
