@@ -3,7 +3,7 @@
 # =============================================================================
 
 TOP_DIR    := $(BUILD)/tb
-TOP_JOBS   ?= 2
+TOP_JOBS   ?= $(JOBS)
 TOP_CASES  := $(sort $(wildcard dv/tests/cases/*.case))
 TOP_SRCS   := $(sort $(wildcard dv/tb/*.cpp)) \
               $(filter-out %/model_selftest.cpp,$(sort $(wildcard dv/model/*.cpp)))
