@@ -157,8 +157,10 @@ table.
      - Every matching whose slot is a multiple of *P* / 2 starts its first
        iteration from a rotating diagonal without moving the pointers
        (section 8.3).
-     - Top-level case ``diagonal`` (VOQ (0, 2) class 1 first served after 56
-       slots, bound 2,048).
+     - Top-level case ``diagonal``, a two-input pattern in which pointers
+       alone never serve VOQ (0, 2) class 1. With the rule its longest wait is
+       32 slots (bound 2,048). The exact pattern of the case, with class 0 on
+       alternate slots, is not written yet.
    * - 14
      - An arrival queued behind a catch-up set the nonempty bit before its
        count existed. The commit then wrapped the count to 511.

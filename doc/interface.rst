@@ -671,7 +671,10 @@ domain holds only the access state machine and its half of the handshake.
 A core reset alone clears every link state, image, ring, credit, deficit,
 arbiter pointer, counter and register, and restarts the slot counter. While
 ``rst_n`` is low ``tx_valid`` and every ``xbar_cfg`` valid bit are low and
-``rx_word`` is ignored. The APB port sees the core reset through a two-stage
+``rx_word`` is ignored. The crossbar delay line is lost, so the cells of
+grants that departed before the reset find no configuration and are dropped
+at the crossbar. The line cards keep every other cell, and the snapshots
+restore the image after bring-up. The APB port sees the core reset through a two-stage
 synchronizer. An access that starts while the synchronizer shows reset
 completes at once with ``pslverr``, and so does an access that is waiting for
 the core when the core reset is asserted. The synchronizer clears on the

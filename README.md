@@ -110,4 +110,5 @@ The following items are open. Each line gives the reason.
 | Synthesis, layout, coverage and formal proofs are not run | Not built yet. |
 | Error-run targets (image exact within 256 slots, throughput within 2 points) are not measured | The harness injects the errors, but the two figures are not computed yet. |
 | Design review rows 3 to 10 and cases 14 and 15 have no test yet | See `doc/design_review.rst`. |
+| A core reset drops the cells of grants already departed | The crossbar delay line restarts empty, so those cells find no configuration (639 cells in case `core_reset`). The specification states it in section 12. |
 | The fake RAM macros have no simulation model of their own | The wrappers map to them under `LPS_ASAP7_MACROS`, which only synthesis uses so far. |
