@@ -108,7 +108,7 @@ The following items are open. Each line gives the reason.
 | CIOQ2 credit logic and the engine-B grant path are long | A generic synthesis of lps_credit gives about 356,000 two-input gates and 55 logic levels, mostly the count of missed returns per output and class over 64 inputs. At delay 0 the engine-B grant runs combinationally from validation to the grant word register in one cycle. |
 | CTRL.R is stored as written from 0 to 127 | The specification gives 1 to 64. R = 0 would break the engine-B crossbar line. |
 | Mutants are not run and not in CI | Every mutant needs its own harness build of about 15 minutes, so 30 mutants do not fit the CI time. `make mutants` runs them. |
-| CI time is above the ten-minute aim | Verilator takes about 7 minutes to lint each 64-port build and longer to build the harness, because the 64 x 64 x 4 bit matrices expand into about 200 MB of C++. |
+| CI time is above the ten-minute aim | `.ci/run` took 28 minutes on an 8-core machine. Verilator takes about 7 minutes to lint each 64-port build and about 10 to build the harness, because the 64 x 64 x 4 bit matrices expand into about 200 MB of C++. |
 | lps_match uses about 55,700 flops per engine | The plan estimated about 25,000. The grants are stored split by pointer for the accept cycle. |
 | Synthesis, layout, coverage and formal proofs are not run | Not built yet. |
 | Error-run targets (image exact within 256 slots, throughput within 2 points) are not measured | The harness injects the errors, but the two figures are not computed yet. |
