@@ -44,6 +44,31 @@ package lps_pkg;
       build_id: 32'h4C50_0264
   };
 
+  // test configurations of the same RTL, not shipped
+  localparam lps_cfg_t LPS_CFG_IQ8 = '{
+      ports: 8,
+      classes: 4,
+      engines: 1,
+      ring_depth: 128,
+      grant_delay: 64,
+      xbar_rows: 128,
+      max_rtt: 64,
+      op_queue_words: 8,
+      build_id: 32'h4C50_0108
+  };
+
+  localparam lps_cfg_t LPS_CFG_CIOQ8 = '{
+      ports: 8,
+      classes: 4,
+      engines: 2,
+      ring_depth: 128,
+      grant_delay: 64,
+      xbar_rows: 128,
+      max_rtt: 64,
+      op_queue_words: 8,
+      build_id: 32'h4C50_0208
+  };
+
   localparam lps_cfg_t LPS_CFG_FORMAL = '{
       ports: 4,
       classes: 2,

@@ -26,8 +26,8 @@ constexpr uint64_t kPclkOffset = 1337;  // ps, keeps the two clocks apart
 constexpr int kVoqs = kPorts * kPorts * kClasses;
 constexpr long kBringUpLimit = 600;
 constexpr int kXbarBits = 7;
-constexpr uint32_t kBuildIq64 = 0x4C500164;
-constexpr uint32_t kBuildCioq2 = 0x4C500264;
+// BUILD_ID holds the engine count and the port count in decimal digits
+constexpr uint32_t kBuildId = 0x4C500000u | (kEngines << 8) | ((kPorts / 10) << 4) | (kPorts % 10);
 
 uint32_t quantum_field(const std::array<int, kClasses>& quantum) {
   uint32_t value = 0;
@@ -143,6 +143,7 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
     }
 
   // register values after core reset
+  model_cfg_.ports = kPorts;
   model_cfg_.engines = kEngines;
   model_cfg_.port_enable.assign(kPorts, true);
   model_cfg_.force_down.assign(kPorts, false);
@@ -746,7 +747,7 @@ bool Bench::drained() const {
 
 void Bench::check_status_registers() {
   const uint32_t build = reg_read(LPS_BUILD_ID);
-  const uint32_t want_build = kEngines == 1 ? kBuildIq64 : kBuildCioq2;
+  const uint32_t want_build = kBuildId;
   if (build != want_build) fail("status", "BUILD_ID " + hex(build) + " expected " + hex(want_build));
 
   int wrong = 0;

@@ -209,6 +209,10 @@ CaseSpec load_case(const std::string& path) {
 
     if (key == "seed") {
       spec.seed = line.word();
+    } else if (key == "build") {
+      spec.build = line.word();
+      if (spec.build != LPS_BUILD_NAME)
+        line.fail("case is for build " + spec.build + ", this testbench is " + LPS_BUILD_NAME);
     } else if (key == "delay") {
       parse_delay(line, spec);
     } else if (key == "load") {
@@ -280,6 +284,7 @@ CaseSpec load_case(const std::string& path) {
   }
 
   if (spec.seed.empty()) throw std::runtime_error(path + ": no seed");
+  if (spec.build.empty()) throw std::runtime_error(path + ": no build");
   if (spec.check("cells") && spec.drain == 0)
     throw std::runtime_error(path + ": the cells check needs a drain");
   return spec;

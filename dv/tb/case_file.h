@@ -68,6 +68,7 @@ struct TargetSpec {
 struct CaseSpec {
   std::string name;
   std::string seed;
+  std::string build;  // iq8, cioq8, iq64 or cioq2
   DelaySpec delay;
 
   double load = 0.0;

@@ -7,7 +7,11 @@
 
 namespace tb {
 
-constexpr int kPorts = 64;
+#ifndef LPS_PORTS
+#define LPS_PORTS 64
+#endif
+
+constexpr int kPorts = LPS_PORTS;  // ports of the build under test
 constexpr int kClasses = 4;
 constexpr int kSnapMax = 511;
 
