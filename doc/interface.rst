@@ -370,7 +370,9 @@ When a link goes down in slot *s*:
 6.5 Alignment
 -------------
 
-*R* is written in the CTRL register, from 1 to 64. A new value is applied
+*R* is written in the CTRL register, from 1 to 64. A write of CTRL whose R
+field is 0 or above 64 completes with ``pslverr`` and leaves the whole
+register unchanged. A new value is applied
 only when no port has been in LINK_UP for 64 + *L* + 64 consecutive slots, so
 that no cell granted under the old value is still on its way to the
 crossbar. Until then the change is pending, every port is held in LINK_DOWN,
@@ -591,7 +593,8 @@ CIOQ2 adds engine B between the two halves of the window:
 
 1. As IQ64 step 1.
 2. Sample m\ :sup:`A`\ :sub:`s` after the commits of m\ :sup:`A`\ :sub:`s-1`
-   and m\ :sup:`B`\ :sub:`s-2`.
+   and m\ :sup:`B`\ :sub:`s-2`. Then add the credit returns of slot
+   *s* - 1 (section 10.2).
 3. First half of the window of slot *s*.
 4. Validate and commit m\ :sup:`B`\ :sub:`s-1` against the image and credits
    after step 3.
@@ -630,6 +633,20 @@ return in four ways:
 - a committed grant cancelled before departure because its input went down,
 - the end of an audit.
 
+A validated grant consumes its credit in the commit cycle of its engine, so
+engine B validates against credits that include engine A's consume of the
+same slot. The first three kinds of return are gathered per slot. The
+returns of slot *s* are the ``egress_fc`` increases of the words sampled in
+slot *s*, the missed resolutions served in the operation window of slot *s*
+and the records cancelled in slot *s*. They are summed per (output, class)
+and added in one step in phase 5 of slot *s* + 1, after engine A has sampled
+m\ :sup:`A`\ :sub:`s+1` and before engine B validates
+m\ :sup:`B`\ :sub:`s`. A sum for a class that is in an audit at the add is
+discarded. A sum that would take the counter above the capacity sets it to
+the capacity and counts one CREDIT error at the output's port, which never
+happens while credits are conserved. An audit start and an audit end write
+the counter at once (0 and the capacity).
+
 An audit of (*o*, *c*) masks the class, sets its credit to 0 and takes the
 baseline of ``egress_fc`` from the first good word for that class without
 adding a delta. It starts for all classes of an output when the output's link
@@ -656,6 +673,7 @@ MISSED          Granted position resolved as missed
 AMBIGUOUS       Granted position resolved as ambiguous
 FORCED_DOWN     Link forced down by the ring age or the force-down control
 RTT_ERR         Measured RTT out of range
+CREDIT          CIOQ2: credit returns above the capacity at this output
 ==============  =============================================================
 
 A lost arrival leaves its VOQ undercounted until its next snapshot, which
@@ -750,6 +768,7 @@ Address            Register      Type  Fields
 0x1024 + 64p       CNT_AMBIG     RC    15:0 count
 0x1028 + 64p       CNT_FORCED    RC    15:0 count
 0x102C + 64p       CNT_RTTERR    RC    15:0 count
+0x1030 + 64p       CNT_CREDIT    RC    15:0 count (zero in IQ64)
 =================  ============  ====  =================================================
 
 RC counters clear when written with any value. Reserved bits read as zero.

@@ -332,6 +332,7 @@ module lps_csr_core
   // counter k sits at port word 4 + k, in the order of the register map
   function automatic logic [EVENTS-1:0] event_bits(input lps_port_events_t events);
     return {
+      events.credit_err,
       events.rtt_err,
       events.forced_down,
       events.ambiguous,

@@ -230,6 +230,7 @@ package lps_pkg;
     logic ambiguous;
     logic forced_down;
     logic rtt_err;
+    logic credit_err;
   } lps_port_events_t;
 
   // history ring write for one input, lps_grant_tx to lps_voq_image

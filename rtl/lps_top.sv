@@ -82,6 +82,7 @@ module lps_top
   logic             [    E-1:0][P-1:0][       C-1:0] credit_ok;
   logic             [    P-1:0][C-1:0][CREDIT_W-1:0] credit;
   logic             [    P-1:0][  3:0]               audit;
+  logic             [    P-1:0]                      credit_err;
 
   lps_pair_req_t    [    P-1:0][P-1:0]               pair_req;
 
@@ -123,6 +124,7 @@ module lps_top
       port_events[p]           = rx_events[p];
       port_events[p].missed    = res_evt[p].valid && res_evt[p].missed;
       port_events[p].ambiguous = res_evt[p].valid && res_evt[p].ambiguous;
+      port_events[p].credit_err = credit_err[p];
     end
 
     assign port_status[p] = '{
@@ -177,6 +179,9 @@ module lps_top
       .credit    (credit),
       .audit     (audit)
   );
+
+  // driven by lps_credit once its returns are summed per slot
+  assign credit_err = '0;
 
   // ===========================================================================
   // Requests and matching engines

@@ -44,6 +44,7 @@ extern "C" {
 #define LPS_CNT_AMBIG             0x24u
 #define LPS_CNT_FORCED            0x28u
 #define LPS_CNT_RTTERR            0x2Cu
+#define LPS_CNT_CREDIT            0x30u
 
 #define LPS_PORT_REG(port, reg)   (LPS_PORT_BASE + LPS_PORT_STRIDE * (uint32_t)(port) + (reg))
 
