@@ -51,12 +51,13 @@ module lps_csr_core
   localparam logic [3:0] WORD_QUANTUM = 4'h2;
   localparam logic [3:0] WORD_CREDIT = 4'h3;
   localparam logic [3:0] WORD_COUNT_FIRST = 4'h4;
-  localparam logic [3:0] WORD_COUNT_LAST = 4'hB;
+  localparam logic [3:0] WORD_COUNT_LAST = 4'hC;
 
   localparam logic [1:0] REGION_GLOBAL = 2'b00;
   localparam logic [1:0] REGION_PORT = 2'b01;
 
   localparam int unsigned EVENTS = $bits(lps_port_events_t);
+  localparam int unsigned COUNT_SEL_W = $clog2(EVENTS);
   localparam int unsigned EVENT_COUNT_W = 16;
   localparam int unsigned IRQ_W = 3;
   localparam int unsigned PORT_SEL_W = (P > 1) ? $clog2(P) : 1;
@@ -130,27 +131,35 @@ module lps_csr_core
   // Address decode
   // ===========================================================================
 
-  logic [           1:0] region;
-  logic [          11:0] global_word;
-  logic [    PORT_W-1:0] port_field;
-  logic [PORT_SEL_W-1:0] port_index;
-  logic [           3:0] port_word;
-  logic [           2:0] count_index;
-  logic                  aligned;
-  logic                  global_hit;
-  logic                  port_hit;
+  logic [            1:0] region;
+  logic [           11:0] global_word;
+  logic [     PORT_W-1:0] port_field;
+  logic [ PORT_SEL_W-1:0] port_index;
+  logic [            3:0] port_word;
+  logic [COUNT_SEL_W-1:0] count_index;
+  logic                   aligned;
+  logic                   global_hit;
+  logic                   port_hit;
 
   assign region = access_addr[13:12];
   assign global_word = {2'b00, access_addr[11:2]};
   assign port_field = access_addr[11:6];
   assign port_index = PORT_SEL_W'(port_field);
   assign port_word = access_addr[5:2];
-  assign count_index = 3'(port_word - WORD_COUNT_FIRST);
+  assign count_index = COUNT_SEL_W'(port_word - WORD_COUNT_FIRST);
   assign aligned = (access_addr[1:0] == 2'b00);
 
   assign global_hit = aligned && (region == REGION_GLOBAL) && (global_word <= WORD_SLOT);
   assign port_hit    = aligned && (region == REGION_PORT) && (32'(port_field) < P)
                        && (port_word <= WORD_COUNT_LAST);
+
+  // CTRL.R range
+  logic [RTT_W-1:0] ctrl_rtt;
+  logic             ctrl_range_err;
+
+  assign ctrl_rtt = access_wdata[8+:RTT_W];
+  assign ctrl_range_err = access_write && global_hit && (global_word == WORD_CTRL) &&
+                          access_strb[1] && (ctrl_rtt == '0 || 32'(ctrl_rtt) > CFG.max_rtt);
 
   // per-register write strobes, valid in the execute cycle only
   logic write_global;
@@ -164,7 +173,7 @@ module lps_csr_core
 
   assign write_global     = execute && access_write && global_hit;
   assign write_port       = execute && access_write && port_hit;
-  assign write_ctrl       = write_global && (global_word == WORD_CTRL);
+  assign write_ctrl       = write_global && (global_word == WORD_CTRL) && !ctrl_range_err;
   assign write_link_cfg   = write_global && (global_word == WORD_LINK_CFG);
   assign write_credit_cfg = write_global && (global_word == WORD_CREDIT_CFG);
   assign write_irq_status = write_global && (global_word == WORD_IRQ_STATUS);
@@ -344,10 +353,13 @@ module lps_csr_core
     };
   endfunction
 
+  // CNT_CREDIT has no source without credits and must read zero
+  localparam logic [EVENTS-1:0] EVENT_MASK = CFG.engines > 1 ? '1 : {1'b0, {(EVENTS - 1) {1'b1}}};
+
   for (genvar p = 0; p < P; p++) begin : g_port_count
     logic [EVENTS-1:0] event_hit;
 
-    assign event_hit = event_bits(port_events[p]);
+    assign event_hit = event_bits(port_events[p]) & EVENT_MASK;
 
     for (genvar k = 0; k < EVENTS; k++) begin : g_count
       assign count_clear[p][k] = write_port && (32'(port_field) == p)
@@ -396,7 +408,9 @@ module lps_csr_core
         for (int c = 0; c < C; c++) port_rdata[8*c+:CREDIT_W] = credit[port_index][c];
       end
       default: begin
-        if (port_word >= WORD_COUNT_FIRST) port_rdata = 32'(count[port_index][count_index]);
+        if (port_word >= WORD_COUNT_FIRST && port_word <= WORD_COUNT_LAST) begin
+          port_rdata = 32'(count[port_index][count_index]);
+        end
       end
     endcase
   end
@@ -425,7 +439,7 @@ module lps_csr_core
     end else begin
       if (access_state == ACCESS_SELECT) port_rdata_q <= port_rdata;
       if (execute) begin
-        response_err <= !(global_hit || port_hit);
+        response_err <= !(global_hit || port_hit) || ctrl_range_err;
         if (access_write || !(global_hit || port_hit)) begin
           response_rdata <= '0;
         end else begin
@@ -447,8 +461,15 @@ module lps_csr_core
   default clocking @(posedge clk);
   endclocking
 
+  // acknowledge side of the four-phase handshake
   a_ack_follows_request :
   assert property (disable iff (!rst_n) $rose(ack) |-> request_seen);
+
+  a_ack_falls_after_release :
+  assert property (disable iff (!rst_n) $fell(ack) |-> !$past(request_seen));
+
+  a_request_after_ack_low :
+  assert property (disable iff (!rst_n) $rose(request_seen) |-> !ack);
 
   a_ack_until_release :
   assert property (disable iff (!rst_n) (ack && request_seen) |=> ack);
@@ -458,6 +479,10 @@ module lps_csr_core
 
   a_response_stable :
   assert property (disable iff (!rst_n) ack ##1 ack |-> $stable(response));
+
+  a_ctrl_rtt_range :
+  assert property (disable iff (!rst_n)
+    global_cfg.rtt_max != '0 && 32'(global_cfg.rtt_max) <= CFG.max_rtt);
 
   a_img_request_single :
   assert property (disable iff (!rst_n) img_rd_req.valid |=> !img_rd_req.valid);

@@ -56,6 +56,8 @@ extern "C" {
 #define LPS_CTRL_ENABLE_MASK            0x00000001u
 #define LPS_CTRL_R_SHIFT                8u
 #define LPS_CTRL_R_MASK                 0x00007F00u
+#define LPS_CTRL_R_MIN                  1u
+#define LPS_CTRL_R_MAX                  64u
 #define LPS_CTRL_R_PENDING_SHIFT        16u
 #define LPS_CTRL_R_PENDING_MASK         0x00010000u
 
