@@ -43,7 +43,9 @@ module lps_csr
 
   // The request flop and the pclk copies of the core state are reset by rst_n,
   // not presetn. A request outstanding at an APB reset is then completed by
-  // the core and released before the next access starts.
+  // the core and released before the next access starts. Their release is
+  // asynchronous to pclk but safe, because core_up holds them at their reset
+  // value for two more edges.
 
   logic core_up;
   logic ack;
@@ -91,6 +93,7 @@ module lps_csr
   } apb_state_e;
 
   apb_state_e               apb_state;
+  logic                     apb_live;
   logic                     request;
   logic                     start;
   logic       [       13:0] access_addr;
@@ -101,7 +104,18 @@ module lps_csr
   logic                     response_err;
   logic                     unused_lane;
 
-  assign start = (apb_state == APB_IDLE) && psel && core_up && !request && !ack_seen;
+  // A select seen while presetn is low must not raise the request, which
+  // lives in the core reset domain. apb_live delays the first start after an
+  // APB reset by one cycle.
+  assign start = apb_live && (apb_state == APB_IDLE) && psel && core_up && !request && !ack_seen;
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) begin
+      apb_live <= 1'b0;
+    end else begin
+      apb_live <= 1'b1;
+    end
+  end
 
   always_ff @(posedge pclk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,7 +154,7 @@ module lps_csr
     end else begin
       case (apb_state)
         APB_IDLE: begin
-          if (psel && !core_up) begin
+          if (apb_live && psel && !core_up) begin
             apb_state <= APB_DONE;
             pready    <= 1'b1;
             pslverr   <= 1'b1;
@@ -210,16 +224,19 @@ module lps_csr
   logic        apb_setup;
   logic        apb_access;
   logic        apb_pending;
+  logic        apb_waiting;
 
   assign apb_operands  = {paddr, pwrite, pwrite ? {pwdata, pstrb} : 36'd0};
   assign held_operands = {access_addr, access_write, access_wdata, access_strb};
   assign apb_setup     = psel && !penable;
   assign apb_access    = psel && penable;
   assign apb_pending   = psel && !(penable && pready);
+  assign apb_waiting   = apb_access && !pready;
 
   default clocking @(posedge pclk);
   endclocking
 
+  // APB4 master
   a_apb_enable_needs_select :
   assert property (disable iff (!presetn) penable |-> psel);
 
@@ -227,22 +244,39 @@ module lps_csr
   assert property (disable iff (!presetn) apb_setup |=> apb_access);
 
   a_apb_access_after_setup :
-  assert property (disable iff (!presetn) apb_access |-> $past(psel));
+  assert property (disable iff (!presetn) apb_access |-> $past(apb_setup || apb_waiting));
 
   a_apb_stable :
   assert property (disable iff (!presetn) apb_pending |=> $stable(apb_operands));
 
+  // APB4 slave
   a_apb_ready_in_access :
   assert property (disable iff (!presetn) pready |-> apb_access);
 
   a_apb_ready_single :
   assert property (disable iff (!presetn) pready |=> !pready);
 
+  a_apb_error_with_ready :
+  assert property (disable iff (!presetn) pslverr |-> pready);
+
+  a_apb_no_ready_in_reset :
+  assert property (!presetn |-> !pready && !pslverr);
+
+  a_apb_error_in_core_reset :
+  assert property (disable iff (!presetn) (pready && !$past(core_up)) |-> pslverr);
+
+  // request side of the core handshake
   a_request_until_ack :
   assert property (disable iff (!rst_n) (request && !ack_seen && core_up) |=> request);
 
   a_request_after_release :
   assert property (disable iff (!rst_n) $rose(request) |-> !$past(ack_seen));
+
+  a_request_released_on_ack :
+  assert property (disable iff (!rst_n) $fell(request) |-> $past(ack_seen) || !$past(core_up));
+
+  a_request_not_in_apb_reset :
+  assert property (disable iff (!rst_n) $rose(request) |-> $past(apb_live));
 
   a_operands_stable :
   assert property (disable iff (!rst_n) request ##1 request |-> $stable(held_operands));
