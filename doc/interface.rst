@@ -771,5 +771,9 @@ Address            Register      Type  Fields
 0x1030 + 64p       CNT_CREDIT    RC    15:0 count (zero in IQ64)
 =================  ============  ====  =================================================
 
-RC counters clear when written with any value. Reserved bits read as zero.
-Registers of ports at or above *P* are unmapped.
+RC counters clear when written with any value. Reserved bits read as zero,
+and fields without a stated reset value reset to zero. A write of an RO
+register completes without error and has no effect. An address whose bits
+1:0 are not zero is unmapped, and so are the registers of ports at or above
+*P*. The R field of CTRL is checked only when its byte lane is written
+(``pstrb[1]`` high).
