@@ -1,0 +1,829 @@
+// =============================================================================
+// csr_tb.sv : register block testbench across clock ratios
+// =============================================================================
+
+module csr_tb #(
+    parameter int unsigned ENGINES = 1
+);
+  import lps_pkg::*;
+
+  // ===========================================================================
+  // Configuration and register map
+  // ===========================================================================
+
+  localparam lps_cfg_t CFG = ENGINES > 1 ? LPS_CFG_CIOQ8 : LPS_CFG_IQ8;
+  localparam int unsigned P = CFG.ports;
+  localparam int unsigned C = CFG.classes;
+  localparam int unsigned COUNTERS = 9;
+  localparam int unsigned COUNT_MAX = 65535;
+  localparam int unsigned WAIT_LIMIT = 400;
+
+  localparam logic [13:0] ADDR_BUILD_ID = 14'h0000;
+  localparam logic [13:0] ADDR_CTRL = 14'h0004;
+  localparam logic [13:0] ADDR_LINK_CFG = 14'h0008;
+  localparam logic [13:0] ADDR_CREDIT_CFG = 14'h000C;
+  localparam logic [13:0] ADDR_IRQ_STATUS = 14'h0010;
+  localparam logic [13:0] ADDR_IRQ_ENABLE = 14'h0014;
+  localparam logic [13:0] ADDR_IMG_SEL = 14'h0018;
+  localparam logic [13:0] ADDR_IMG_DATA = 14'h001C;
+  localparam logic [13:0] ADDR_SLOT = 14'h0020;
+
+  localparam logic [13:0] PORT_BASE = 14'h1000;
+  localparam logic [13:0] PORT_STRIDE = 14'h0040;
+  localparam logic [13:0] OFFSET_PORT_CTRL = 14'h00;
+  localparam logic [13:0] OFFSET_PORT_STATUS = 14'h04;
+  localparam logic [13:0] OFFSET_QUANTUM = 14'h08;
+  localparam logic [13:0] OFFSET_CREDIT = 14'h0C;
+  localparam logic [13:0] OFFSET_COUNT = 14'h10;
+
+  // reset values and writable bits
+  localparam logic [31:0] CTRL_RESET = 32'h0000_4000;
+  localparam logic [31:0] CTRL_MASK = 32'h0000_7F01;
+  localparam logic [31:0] LINK_CFG_RESET = 32'h0020_0408;
+  localparam logic [31:0] LINK_CFG_MASK = 32'h00FF_FFFF;
+  localparam logic [31:0] CREDIT_CFG_RESET = 32'h0000_0080;
+  localparam logic [31:0] CREDIT_CFG_MASK = 32'h0000_00FF;
+  localparam logic [31:0] IRQ_MASK = 32'h0000_0007;
+  localparam logic [31:0] IMG_SEL_MASK = 32'h0000_FF3F;
+  localparam logic [31:0] PORT_CTRL_RESET = 32'h0000_0001;
+  localparam logic [31:0] PORT_CTRL_MASK = 32'h0000_0003;
+  localparam logic [31:0] QUANTUM_RESET = 32'h0000_0111;
+  localparam logic [31:0] QUANTUM_MASK = 32'h0000_0FFF;
+
+  // counter order of the map, CNT_CRC first
+  localparam int unsigned COUNT_LINK_DOWN = 3;
+  localparam int unsigned COUNT_FORCED = 6;
+  localparam int unsigned COUNT_RTT_ERR = 7;
+  localparam int unsigned COUNT_CREDIT = 8;
+
+  // pclk half periods against a clk half period of 1000 ps
+  localparam int unsigned CLK_HALF = 1000;
+  localparam int unsigned RATIOS = 3;
+  localparam int unsigned PCLK_HALF[RATIOS] = '{3700, 390, 1130};
+
+  // ===========================================================================
+  // Clocks
+  // ===========================================================================
+
+  logic        clk;
+  logic        pclk;
+  int unsigned pclk_half;
+
+  initial begin
+    clk = 1'b0;
+    forever #(CLK_HALF) clk = ~clk;
+  end
+
+  initial begin
+    pclk      = 1'b0;
+    pclk_half = PCLK_HALF[0];
+    #(317);
+    forever #(pclk_half) pclk = ~pclk;
+  end
+
+  // ===========================================================================
+  // Block under test
+  // ===========================================================================
+
+  logic                                               rst_n;
+  logic                                               presetn;
+  logic                                               psel;
+  logic                                               penable;
+  logic                                               pwrite;
+  logic             [      13:0]                      paddr;
+  logic             [      31:0]                      pwdata;
+  logic             [       3:0]                      pstrb;
+  logic             [       2:0]                      pprot;
+  logic             [      31:0]                      prdata;
+  logic                                               pready;
+  logic                                               pslverr;
+  logic                                               irq;
+  lps_global_cfg_t                                    global_cfg;
+  lps_port_cfg_t    [     P-1:0]                      port_cfg;
+  lps_port_status_t [     P-1:0]                      port_status;
+  lps_port_events_t [     P-1:0]                      port_events;
+  logic                                               rtt_pending;
+  logic             [SLOT_W-1:0]                      slot;
+  logic             [     P-1:0][C-1:0][CREDIT_W-1:0] credit;
+  lps_img_rd_req_t                                    img_rd_req;
+  lps_img_rd_rsp_t                                    img_rd_rsp;
+
+  lps_csr #(
+      .CFG(CFG)
+  ) u_csr (
+      .pclk       (pclk),
+      .presetn    (presetn),
+      .psel       (psel),
+      .penable    (penable),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .pwdata     (pwdata),
+      .pstrb      (pstrb),
+      .pprot      (pprot),
+      .prdata     (prdata),
+      .pready     (pready),
+      .pslverr    (pslverr),
+      .irq        (irq),
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .global_cfg (global_cfg),
+      .port_cfg   (port_cfg),
+      .port_status(port_status),
+      .port_events(port_events),
+      .rtt_pending(rtt_pending),
+      .slot       (slot),
+      .credit     (credit),
+      .img_rd_req (img_rd_req),
+      .img_rd_rsp (img_rd_rsp)
+  );
+
+  // ===========================================================================
+  // Checks and random numbers
+  // ===========================================================================
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned random_state;
+
+  function automatic void check(input string name, input logic [31:0] got,
+                                input logic [31:0] expected);
+    if (got === expected) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s: got %h, expected %h (pclk half %0d ps)", name, got, expected, pclk_half);
+    end
+  endfunction
+
+  function automatic int unsigned random32();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic int unsigned random_below(input int unsigned limit);
+    return random32() % limit;
+  endfunction
+
+  // ===========================================================================
+  // APB master
+  // ===========================================================================
+
+  logic        [31:0] read_data;
+  logic               access_err;
+  int unsigned        access_waits;
+
+  // The bus is driven 1 ps after a pclk edge. Nonblocking drives are avoided
+  // here because an idle and a setup in one time step did not always resolve
+  // in statement order.
+  task automatic apb_idle();
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    pstrb   = '0;
+  endtask
+
+  task automatic apb_setup(input logic write, input logic [13:0] addr, input logic [31:0] data,
+                           input logic [3:0] strobes);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = write ? data : random32();
+    pstrb   = write ? strobes : 4'b0000;
+    pprot   = 3'(random32());
+  endtask
+
+  // Called at or just after a pclk edge, and returns just after the
+  // completing edge, so that the next access can follow back to back.
+  task automatic apb_access(input logic write, input logic [13:0] addr, input logic [31:0] data,
+                            input logic [3:0] strobes);
+    apb_setup(write, addr, data, strobes);
+    @(posedge pclk);
+    #1;
+    penable      = 1'b1;
+    access_waits = 0;
+    forever begin
+      @(posedge pclk);
+      if (pready) break;
+      access_waits++;
+      if (access_waits == WAIT_LIMIT) begin
+        failed++;
+        $display("FAIL access %h: no pready after %0d cycles", addr, WAIT_LIMIT);
+        break;
+      end
+    end
+    read_data  = prdata;
+    access_err = pslverr;
+    #1;
+    apb_idle();
+  endtask
+
+  task automatic write_reg(input logic [13:0] addr, input logic [31:0] data);
+    apb_access(1'b1, addr, data, 4'b1111);
+    check($sformatf("write %h pslverr", addr), 32'(access_err), 0);
+  endtask
+
+  task automatic read_check(input logic [13:0] addr, input logic [31:0] expected);
+    apb_access(1'b0, addr, '0, 4'b0000);
+    check($sformatf("read %h pslverr", addr), 32'(access_err), 0);
+    check($sformatf("read %h", addr), read_data, expected);
+  endtask
+
+  function automatic logic [13:0] port_addr(input int unsigned port, input logic [13:0] offset);
+    return PORT_BASE + 14'(port) * PORT_STRIDE + offset;
+  endfunction
+
+  function automatic logic [13:0] count_addr(input int unsigned port, input int unsigned counter);
+    return port_addr(port, OFFSET_COUNT + 14'(4 * counter));
+  endfunction
+
+  // ===========================================================================
+  // Core side
+  // ===========================================================================
+
+  int unsigned expected_count[P][COUNTERS];
+  logic [31:0] expected_ctrl;
+  logic [31:0] expected_link_cfg;
+  logic [31:0] expected_credit_cfg;
+  logic [31:0] expected_irq_enable;
+  logic [31:0] expected_img_sel;
+  logic [31:0] expected_port_ctrl[P];
+  logic [31:0] expected_quantum[P];
+
+  task automatic expect_reset_values();
+    expected_ctrl       = CTRL_RESET;
+    expected_link_cfg   = LINK_CFG_RESET;
+    expected_credit_cfg = CREDIT_CFG_RESET;
+    expected_irq_enable = '0;
+    expected_img_sel    = '0;
+    for (int p = 0; p < P; p++) begin
+      expected_port_ctrl[p] = PORT_CTRL_RESET;
+      expected_quantum[p]   = QUANTUM_RESET;
+      for (int k = 0; k < COUNTERS; k++) expected_count[p][k] = 0;
+    end
+  endtask
+
+  // one event of the map order per clk cycle, counted when the block counts it
+  function automatic lps_port_events_t event_of(input int unsigned counter);
+    lps_port_events_t events;
+    events = '0;
+    case (counter)
+      0: events.crc_err = 1'b1;
+      1: events.range_err = 1'b1;
+      2: events.seq_err = 1'b1;
+      3: events.link_down = 1'b1;
+      4: events.missed = 1'b1;
+      5: events.ambiguous = 1'b1;
+      6: events.forced_down = 1'b1;
+      7: events.rtt_err = 1'b1;
+      default: events.credit_err = 1'b1;
+    endcase
+    return events;
+  endfunction
+
+  task automatic pulse_events(input int unsigned port, input int unsigned counter,
+                              input int unsigned times);
+    int unsigned counted;
+    counted = (counter == COUNT_CREDIT && ENGINES == 1) ? 0 : times;
+    for (int n = 0; n < times; n++) begin
+      @(posedge clk);
+      port_events[port] <= event_of(counter);
+      @(posedge clk);
+      port_events[port] <= '0;
+    end
+    expected_count[port][counter] = expected_count[port][counter] + counted > COUNT_MAX ?
+        COUNT_MAX : expected_count[port][counter] + counted;
+  endtask
+
+  task automatic randomize_core_inputs();
+    @(posedge clk);
+    for (int p = 0; p < P; p++) begin
+      port_status[p] <= lps_port_status_t'(random32());
+      for (int c = 0; c < C; c++) credit[p][c] <= CREDIT_W'(random32());
+    end
+    rtt_pending <= 1'(random32());
+    slot        <= SLOT_W'(random32());
+    @(posedge clk);
+  endtask
+
+  function automatic logic [31:0] status_word(input lps_port_status_t status);
+    logic [31:0] word;
+    word        = '0;
+    word[2:0]   = status.state;
+    word[3]     = status.suspect;
+    word[4]     = status.xoff;
+    word[11:8]  = status.audit;
+    word[22:16] = status.rtt;
+    word[29:24] = status.delay;
+    return word;
+  endfunction
+
+  function automatic logic [31:0] credit_word(input int unsigned port);
+    logic [31:0] word;
+    word = '0;
+    for (int c = 0; c < C; c++) word[8*c+:8] = credit[port][c];
+    return word;
+  endfunction
+
+  // image read port answers after a random delay with counts made from the
+  // selection
+  function automatic logic [COUNT_W-1:0] image_of(input lps_img_rd_req_t request);
+    return COUNT_W'({request.in_port, request.voq} * 7 + 3);
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] inflight_of(input lps_img_rd_req_t request);
+    return COUNT_W'({request.voq, request.in_port} * 5 + 1);
+  endfunction
+
+  lps_img_rd_req_t image_request;
+  int unsigned     image_reads;
+
+  initial begin
+    img_rd_rsp  = '0;
+    image_reads = 0;
+    forever begin
+      @(posedge clk);
+      if (rst_n && img_rd_req.valid) begin
+        image_request = img_rd_req;
+        image_reads++;
+        repeat (1 + random_below(12)) @(posedge clk);
+        img_rd_rsp.valid    <= 1'b1;
+        img_rd_rsp.image    <= image_of(image_request);
+        img_rd_rsp.inflight <= inflight_of(image_request);
+        @(posedge clk);
+        img_rd_rsp <= '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Resets
+  // ===========================================================================
+
+  task automatic reset_both();
+    apb_idle();
+    presetn = 1'b0;
+    rst_n   = 1'b0;
+    repeat (4) @(posedge pclk);
+    repeat (4) @(posedge clk);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge pclk);
+    presetn <= 1'b1;
+    repeat (3) @(posedge pclk);
+    expect_reset_values();
+  endtask
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+
+  task automatic check_core_outputs(input string name);
+    check({name, " enable"}, 32'(global_cfg.enable), 32'(expected_ctrl[0]));
+    check({name, " R"}, 32'(global_cfg.rtt_max), 32'(expected_ctrl[14:8]));
+    check({name, " up threshold"}, 32'(global_cfg.up_thresh), 32'(expected_link_cfg[7:0]));
+    check({name, " down threshold"}, 32'(global_cfg.down_thresh), 32'(expected_link_cfg[15:8]));
+    check({name, " down window"}, 32'(global_cfg.down_window), 32'(expected_link_cfg[23:16]));
+    check({name, " credit cap"}, 32'(global_cfg.credit_cap), 32'(expected_credit_cfg[7:0]));
+    for (int p = 0; p < P; p++) begin
+      check($sformatf("%s port %0d enable", name, p), 32'(port_cfg[p].enable),
+            32'(expected_port_ctrl[p][0]));
+      check($sformatf("%s port %0d force down", name, p), 32'(port_cfg[p].force_down),
+            32'(expected_port_ctrl[p][1]));
+      for (int c = 1; c < 4; c++) begin
+        check($sformatf("%s port %0d quantum %0d", name, p, c), 32'(port_cfg[p].quantum[c]),
+              32'(expected_quantum[p][4*(c-1)+:4]));
+      end
+    end
+  endtask
+
+  // every register against the values the testbench expects
+  task automatic check_all_registers(input string name);
+    randomize_core_inputs();
+    @(posedge pclk);
+    read_check(ADDR_BUILD_ID, CFG.build_id);
+    read_check(ADDR_CTRL, expected_ctrl | {15'd0, rtt_pending, 16'd0});
+    read_check(ADDR_LINK_CFG, expected_link_cfg);
+    read_check(ADDR_CREDIT_CFG, expected_credit_cfg);
+    read_check(ADDR_IRQ_ENABLE, expected_irq_enable);
+    read_check(ADDR_IMG_SEL, expected_img_sel);
+    read_check(ADDR_SLOT, 32'(slot));
+    for (int p = 0; p < P; p++) begin
+      read_check(port_addr(p, OFFSET_PORT_CTRL), expected_port_ctrl[p]);
+      read_check(port_addr(p, OFFSET_PORT_STATUS), status_word(port_status[p]));
+      read_check(port_addr(p, OFFSET_QUANTUM), expected_quantum[p]);
+      read_check(port_addr(p, OFFSET_CREDIT), credit_word(p));
+      for (int k = 0; k < COUNTERS; k++) read_check(count_addr(p, k), expected_count[p][k]);
+    end
+    check_core_outputs(name);
+  endtask
+
+  task automatic test_reset_values();
+    read_check(ADDR_IRQ_STATUS, '0);
+    read_check(ADDR_IMG_DATA, '0);
+    check_all_registers("reset");
+  endtask
+
+  task automatic test_read_write();
+    logic [31:0] value;
+
+    // full-word writes
+    for (int n = 0; n < 4; n++) begin
+      value = random32();
+      value[14:8] = 7'(1 + random_below(CFG.max_rtt));
+      write_reg(ADDR_CTRL, value);
+      expected_ctrl = value & CTRL_MASK;
+      value = random32();
+      write_reg(ADDR_LINK_CFG, value);
+      expected_link_cfg = value & LINK_CFG_MASK;
+      value = random32();
+      write_reg(ADDR_CREDIT_CFG, value);
+      expected_credit_cfg = value & CREDIT_CFG_MASK;
+      value = random32();
+      write_reg(ADDR_IRQ_ENABLE, value);
+      expected_irq_enable = value & IRQ_MASK;
+      for (int p = 0; p < P; p++) begin
+        value = random32();
+        write_reg(port_addr(p, OFFSET_PORT_CTRL), value);
+        expected_port_ctrl[p] = value & PORT_CTRL_MASK;
+        value = random32();
+        write_reg(port_addr(p, OFFSET_QUANTUM), value);
+        expected_quantum[p] = value & QUANTUM_MASK;
+      end
+      check_all_registers("write");
+    end
+
+    // byte strobes
+    for (int lanes = 0; lanes < 16; lanes++) begin
+      logic [31:0] strobe_mask;
+      value = random32();
+      for (int b = 0; b < 4; b++) strobe_mask[8*b+:8] = {8{lanes[b]}};
+      apb_access(1'b1, ADDR_LINK_CFG, value, 4'(lanes));
+      check("strobe write pslverr", 32'(access_err), 0);
+      expected_link_cfg = (expected_link_cfg & ~strobe_mask) | (value & strobe_mask & LINK_CFG_MASK);
+      apb_access(1'b1, port_addr(lanes % P, OFFSET_QUANTUM), value, 4'(lanes));
+      check("strobe write pslverr", 32'(access_err), 0);
+      expected_quantum[lanes%P] = (expected_quantum[lanes%P] & ~strobe_mask) |
+          (value & strobe_mask & QUANTUM_MASK);
+      read_check(ADDR_LINK_CFG, expected_link_cfg);
+      read_check(port_addr(lanes % P, OFFSET_QUANTUM), expected_quantum[lanes%P]);
+    end
+
+    // read-only registers ignore writes
+    write_reg(ADDR_BUILD_ID, random32());
+    write_reg(ADDR_IMG_DATA, random32());
+    write_reg(ADDR_SLOT, random32());
+    for (int p = 0; p < P; p++) begin
+      write_reg(port_addr(p, OFFSET_PORT_STATUS), random32());
+      write_reg(port_addr(p, OFFSET_CREDIT), random32());
+    end
+    check_all_registers("read only");
+  endtask
+
+  task automatic test_ctrl_range();
+    logic [31:0] value;
+    int unsigned bad_rtt[3] = '{0, 65, 127};
+
+    for (int good = 1; good <= 64; good += 21) begin
+      value = {17'd0, 7'(good), 7'd0, 1'b1};
+      write_reg(ADDR_CTRL, value);
+      expected_ctrl = value;
+      foreach (bad_rtt[b]) begin
+        value = random32();
+        value[0] = 1'b0;
+        value[14:8] = 7'(bad_rtt[b]);
+        apb_access(1'b1, ADDR_CTRL, value, 4'b1111);
+        check($sformatf("CTRL R %0d pslverr", bad_rtt[b]), 32'(access_err), 1);
+        read_check(ADDR_CTRL, expected_ctrl | {15'd0, rtt_pending, 16'd0});
+        check_core_outputs("CTRL range");
+      end
+    end
+    write_reg(ADDR_CTRL, CTRL_RESET);
+    expected_ctrl = CTRL_RESET;
+  endtask
+
+  task automatic test_counters();
+    int unsigned port;
+    int unsigned counter;
+
+    // random counts on every counter, then read twice and clear
+    for (int p = 0; p < P; p++) begin
+      for (int k = 0; k < COUNTERS; k++) pulse_events(p, k, 1 + random_below(20));
+    end
+    repeat (4) @(posedge clk);
+    @(posedge pclk);
+    for (int p = 0; p < P; p++) begin
+      for (int k = 0; k < COUNTERS; k++) begin
+        read_check(count_addr(p, k), expected_count[p][k]);
+        read_check(count_addr(p, k), expected_count[p][k]);
+      end
+    end
+    for (int p = 0; p < P; p++) begin
+      for (int k = 0; k < COUNTERS; k++) begin
+        write_reg(count_addr(p, k), random32());
+        expected_count[p][k] = 0;
+        read_check(count_addr(p, k), 0);
+      end
+    end
+
+    // saturation
+    port    = random_below(P);
+    counter = random_below(COUNTERS - 1);
+    pulse_events(port, counter, COUNT_MAX + 3);
+    repeat (4) @(posedge clk);
+    @(posedge pclk);
+    read_check(count_addr(port, counter), COUNT_MAX);
+    write_reg(count_addr(port, counter), '0);
+    expected_count[port][counter] = 0;
+    read_check(count_addr(port, counter), 0);
+  endtask
+
+  task automatic wait_irq_settle();
+    repeat (6) @(posedge clk);
+    repeat (4) @(posedge pclk);
+  endtask
+
+  task automatic test_interrupts();
+    int unsigned port;
+
+    write_reg(ADDR_IRQ_ENABLE, '0);
+    expected_irq_enable = '0;
+    write_reg(ADDR_IRQ_STATUS, IRQ_MASK);
+    read_check(ADDR_IRQ_STATUS, '0);
+
+    port = random_below(P);
+    pulse_events(port, COUNT_LINK_DOWN, 1);
+    pulse_events((port + 1) % P, COUNT_FORCED, 1);
+    pulse_events((port + 2) % P, COUNT_RTT_ERR, 1);
+    wait_irq_settle();
+    read_check(ADDR_IRQ_STATUS, 32'h7);
+    check("irq masked", 32'(irq), 0);
+
+    // write one to clear
+    write_reg(ADDR_IRQ_STATUS, 32'h2);
+    read_check(ADDR_IRQ_STATUS, 32'h5);
+    write_reg(ADDR_IRQ_STATUS, 32'h0);
+    read_check(ADDR_IRQ_STATUS, 32'h5);
+
+    write_reg(ADDR_IRQ_ENABLE, 32'h2);
+    expected_irq_enable = 32'h2;
+    wait_irq_settle();
+    check("irq enabled but clear", 32'(irq), 0);
+    write_reg(ADDR_IRQ_ENABLE, 32'h4);
+    expected_irq_enable = 32'h4;
+    wait_irq_settle();
+    check("irq raised", 32'(irq), 1);
+    write_reg(ADDR_IRQ_STATUS, 32'hFFFF_FFFF);
+    read_check(ADDR_IRQ_STATUS, '0);
+    wait_irq_settle();
+    check("irq cleared", 32'(irq), 0);
+    pulse_events(port, COUNT_RTT_ERR, 1);
+    wait_irq_settle();
+    check("irq raised again", 32'(irq), 1);
+    write_reg(ADDR_IRQ_STATUS, 32'h4);
+    write_reg(ADDR_IRQ_ENABLE, '0);
+    expected_irq_enable = '0;
+  endtask
+
+  task automatic test_image_read();
+    lps_img_rd_req_t request;
+    int unsigned     polls;
+
+    for (int n = 0; n < 6; n++) begin
+      request         = '0;
+      request.in_port = PORT_W'(random_below(P));
+      request.voq     = VOQ_W'(random32());
+      write_reg(ADDR_IMG_SEL, {16'd0, request.voq, 2'd0, request.in_port} | 32'hFFFF_00C0);
+      expected_img_sel = {16'd0, request.voq, 2'd0, request.in_port};
+      polls            = 0;
+      do begin
+        apb_access(1'b0, ADDR_IMG_DATA, '0, 4'b0000);
+        polls++;
+      end while (!read_data[31] && polls < 50);
+      check("IMG_DATA valid", 32'(read_data[31]), 1);
+      check("IMG_DATA", read_data, {1'b1, 6'd0, inflight_of(request), 7'd0, image_of(request)});
+      check("image request", 32'({image_request.in_port, image_request.voq}), 32'({
+            request.in_port, request.voq}));
+      read_check(ADDR_IMG_SEL, expected_img_sel);
+    end
+  endtask
+
+  task automatic test_unmapped();
+    logic [13:0] addresses[$];
+    logic [31:0] value;
+
+    addresses = '{
+        14'h0024,
+        14'h0028,
+        14'h0800,
+        14'h0FFC,
+        14'h0006,
+        14'h0001,
+        14'h1002,
+        14'h1034,
+        14'h1038,
+        14'h103C,
+        14'h2000,
+        14'h2004,
+        14'h3FFC
+    };
+    for (int p = P; p < 64; p += (p < P + 2) ? 1 : 13) begin
+      addresses.push_back(port_addr(p, OFFSET_PORT_CTRL));
+      addresses.push_back(port_addr(p, OFFSET_QUANTUM));
+      addresses.push_back(count_addr(p, 0));
+    end
+    addresses.push_back(port_addr(63, OFFSET_PORT_STATUS));
+
+    foreach (addresses[a]) begin
+      value = random32();
+      apb_access(1'b0, addresses[a], '0, 4'b0000);
+      check($sformatf("read %h pslverr", addresses[a]), 32'(access_err), 1);
+      apb_access(1'b1, addresses[a], value, 4'b1111);
+      check($sformatf("write %h pslverr", addresses[a]), 32'(access_err), 1);
+    end
+    check_all_registers("unmapped");
+  endtask
+
+  // A write of LINK_CFG is placed in flight and the core is reset under it.
+  task automatic test_core_reset_mid_access();
+    logic [31:0] value;
+
+    write_reg(ADDR_LINK_CFG, 32'h0011_2233);
+    expected_link_cfg = 32'h0011_2233;
+    value             = random32();
+
+    apb_setup(1'b1, ADDR_LINK_CFG, value, 4'b1111);
+    @(posedge pclk);
+    #1;
+    penable = 1'b1;
+    #(CLK_HALF / 3);
+    rst_n = 1'b0;
+    access_waits = 0;
+    forever begin
+      @(posedge pclk);
+      if (pready) break;
+      access_waits++;
+      if (access_waits == WAIT_LIMIT) break;
+    end
+    check("core reset mid access pslverr", 32'(pslverr), 1);
+    check("core reset mid access completes at once", 32'(access_waits <= 1), 1);
+    #1;
+    apb_idle();
+
+    // accesses during core reset, also back to back
+    repeat (2) @(posedge pclk);
+    for (int n = 0; n < 3; n++) begin
+      apb_access(1'b0, ADDR_CTRL, '0, 4'b0000);
+      check("read in core reset pslverr", 32'(access_err), 1);
+      check("read in core reset at once", access_waits, 0);
+      apb_access(1'b1, ADDR_LINK_CFG, random32(), 4'b1111);
+      check("write in core reset pslverr", 32'(access_err), 1);
+      check("write in core reset at once", access_waits, 0);
+    end
+    check("pready low in core reset", 32'(pready), 0);
+
+    // release, then access in the first cycle after the synchronizer clears
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    expect_reset_values();
+    repeat (2) @(posedge pclk);
+    read_check(ADDR_LINK_CFG, LINK_CFG_RESET);
+    check_all_registers("after core reset");
+  endtask
+
+  // A write is in flight when presetn is asserted. It may be carried out or
+  // dropped, and the bus must stay quiet while presetn is low.
+  task automatic test_apb_reset_mid_access();
+    logic [31:0] old_value;
+    logic [31:0] new_value;
+    logic [31:0] quiet_value;
+    int unsigned port;
+    int unsigned ready_seen;
+
+    old_value = random32() & LINK_CFG_MASK;
+    new_value = random32() & LINK_CFG_MASK;
+    write_reg(ADDR_LINK_CFG, old_value);
+    write_reg(ADDR_IRQ_ENABLE, 32'h1);
+    expected_irq_enable = 32'h1;
+    port = random_below(P);
+
+    apb_setup(1'b1, ADDR_LINK_CFG, new_value, 4'b1111);
+    @(posedge pclk);
+    #1;
+    penable = 1'b1;
+    @(posedge pclk);
+    #(PCLK_HALF[1] / 2);
+    presetn = 1'b0;
+    apb_idle();
+
+    // the core keeps counting while the APB side is in reset
+    fork
+      pulse_events(port, 0, 5);
+    join_none
+
+    // select held on a write of IRQ_ENABLE while presetn is low
+    quiet_value = 32'h6;
+    ready_seen  = 0;
+    @(posedge pclk);
+    apb_setup(1'b1, ADDR_IRQ_ENABLE, quiet_value, 4'b1111);
+    for (int n = 0; n < 12; n++) begin
+      @(posedge pclk);
+      if (pready || pslverr) ready_seen++;
+      #1;
+      penable = 1'b1;
+    end
+    check("pready in APB reset", ready_seen, 0);
+    apb_idle();
+    @(posedge pclk);
+    presetn <= 1'b1;
+
+    // access in the first cycle after the release
+    apb_access(1'b0, ADDR_LINK_CFG, '0, 4'b0000);
+    check("read after APB reset pslverr", 32'(access_err), 0);
+    check("write in flight at APB reset carried out or dropped",
+          32'(read_data == old_value || read_data == new_value), 1);
+    expected_link_cfg = read_data;
+
+    // the next write completes normally
+    write_reg(ADDR_LINK_CFG, LINK_CFG_RESET);
+    expected_link_cfg = LINK_CFG_RESET;
+    wait fork;
+    repeat (8) @(posedge clk);
+    @(posedge pclk);
+    read_check(ADDR_IRQ_ENABLE, expected_irq_enable);
+    check_all_registers("after APB reset");
+    write_reg(ADDR_IRQ_ENABLE, '0);
+    expected_irq_enable = '0;
+  endtask
+
+  // the first cycle after presetn is released with the core idle
+  task automatic test_apb_reset_idle();
+    apb_idle();
+    @(posedge pclk);
+    presetn = 1'b0;
+    repeat (3) @(posedge pclk);
+    presetn <= 1'b1;
+    read_check(ADDR_BUILD_ID, CFG.build_id);
+    write_reg(ADDR_CREDIT_CFG, 32'h55);
+    expected_credit_cfg = 32'h55;
+    read_check(ADDR_CREDIT_CFG, expected_credit_cfg);
+  endtask
+
+  // ===========================================================================
+  // Main sequence
+  // ===========================================================================
+
+  initial begin
+    string seed_name;
+    string build_name;
+    if (!$value$plusargs("seed=%s", seed_name)) seed_name = "harbour";
+    random_state = 32'h9E37_79B9;
+    for (int i = 0; i < seed_name.len(); i++) begin
+      random_state = (random_state ^ 32'(seed_name[i])) * 32'h0100_0193;
+    end
+    if (random_state == 0) random_state = 1;
+
+    passed      = 0;
+    failed      = 0;
+    rst_n       = 1'b0;
+    presetn     = 1'b0;
+    port_events = '0;
+    port_status = '0;
+    credit      = '0;
+    rtt_pending = 1'b0;
+    slot        = '0;
+    paddr       = '0;
+    pwdata      = '0;
+    pprot       = '0;
+    apb_idle();
+
+    for (int ratio = 0; ratio < RATIOS; ratio++) begin
+      pclk_half = PCLK_HALF[ratio];
+      $display("csr: pclk half period %0d ps, clk half period %0d ps", pclk_half, CLK_HALF);
+      reset_both();
+      test_reset_values();
+      test_read_write();
+      test_ctrl_range();
+      test_counters();
+      test_interrupts();
+      test_image_read();
+      test_unmapped();
+      test_core_reset_mid_access();
+      test_apb_reset_mid_access();
+      test_apb_reset_idle();
+    end
+
+    build_name = ENGINES > 1 ? "cioq8" : "iq8";
+    $display("csr %s: %0d checks passed, %0d failed", build_name, passed, failed);
+    if (failed != 0 || passed == 0) begin
+      $display("FAIL");
+      $fatal(1, "csr: failures");
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
