@@ -493,6 +493,9 @@ module lps_link_rx
   a_echo_queue_empty :
   assert property (phase == PH_RX_CHECK && state == LINK_MARKER && echo_word |-> !queue_full);
 
+  a_up_age :
+  assert property (phase == PH_RX_OPS && link.up |-> !aged_stale);
+
   a_xoff_up :
   assert property (link.xoff |-> link.up);
 
