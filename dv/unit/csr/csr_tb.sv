@@ -694,6 +694,20 @@ module csr_tb #(
     check_all_registers("after core reset");
   endtask
 
+  // The setup sampled on the first pclk edge after the release still sees the
+  // core in reset. The access after it is the first one after the clear.
+  task automatic test_core_reset_release();
+    #(CLK_HALF / 3);
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    expect_reset_values();
+    apb_access(1'b0, ADDR_BUILD_ID, '0, 4'b0000);
+    check("access at core reset release pslverr", 32'(access_err), 1);
+    check("access at core reset release at once", access_waits, 0);
+    read_check(ADDR_BUILD_ID, CFG.build_id);
+  endtask
+
   // A write is in flight when presetn is asserted. It may be carried out or
   // dropped, and the bus must stay quiet while presetn is low.
   task automatic test_apb_reset_mid_access();
@@ -812,6 +826,7 @@ module csr_tb #(
       test_image_read();
       test_unmapped();
       test_core_reset_mid_access();
+      test_core_reset_release();
       test_apb_reset_mid_access();
       test_apb_reset_idle();
     end
