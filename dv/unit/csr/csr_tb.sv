@@ -174,9 +174,9 @@ module csr_tb #(
   logic               access_err;
   int unsigned        access_waits;
 
-  // The bus is driven 1 ps after a pclk edge. Nonblocking drives are avoided
-  // here because an idle and a setup in one time step did not always resolve
-  // in statement order.
+  // The bus is driven with blocking assignments 1 ps after a pclk edge,
+  // because Verilator did not apply a nonblocking idle and setup given in one
+  // time step in statement order.
   task automatic apb_idle();
     psel    = 1'b0;
     penable = 1'b0;
@@ -266,7 +266,7 @@ module csr_tb #(
     end
   endtask
 
-  // one event of the map order per clk cycle, counted when the block counts it
+  // event bit of counter k
   function automatic lps_port_events_t event_of(input int unsigned counter);
     lps_port_events_t events;
     events = '0;
@@ -589,15 +589,19 @@ module csr_tb #(
   endtask
 
   task automatic test_image_read();
-    lps_img_rd_req_t request;
-    int unsigned     polls;
+    lps_img_rd_req_t        request;
+    logic            [31:0] value;
+    int unsigned            polls;
 
     for (int n = 0; n < 6; n++) begin
-      request         = '0;
-      request.in_port = PORT_W'(random_below(P));
-      request.voq     = VOQ_W'(random32());
-      write_reg(ADDR_IMG_SEL, {16'd0, request.voq, 2'd0, request.in_port} | 32'hFFFF_00C0);
-      expected_img_sel = {16'd0, request.voq, 2'd0, request.in_port};
+      value      = random32();
+      value[5:0] = 6'(random_below(P));
+      write_reg(ADDR_IMG_SEL, value);
+      expected_img_sel = value & IMG_SEL_MASK;
+      request          = '0;
+      request.in_port  = value[5:0];
+      request.voq      = value[15:8];
+
       polls            = 0;
       do begin
         apb_access(1'b0, ADDR_IMG_DATA, '0, 4'b0000);
@@ -605,8 +609,8 @@ module csr_tb #(
       end while (!read_data[31] && polls < 50);
       check("IMG_DATA valid", 32'(read_data[31]), 1);
       check("IMG_DATA", read_data, {1'b1, 6'd0, inflight_of(request), 7'd0, image_of(request)});
-      check("image request", 32'({image_request.in_port, image_request.voq}), 32'({
-            request.in_port, request.voq}));
+      check("image request port", 32'(image_request.in_port), 32'(request.in_port));
+      check("image request VOQ", 32'(image_request.voq), 32'(request.voq));
       read_check(ADDR_IMG_SEL, expected_img_sel);
     end
   endtask
