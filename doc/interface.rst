@@ -343,6 +343,10 @@ A bad word is dropped entirely and counted: a CRC error first, then a range
 error, then a sequence error. A slot without a valid word is counted as a
 sequence error.
 
+Status bits are not range checked. A word with the expected ``seq`` reports
+only positions that have departed, and bits for positions before the marker
+of the current bring-up are ignored.
+
 6.4 Link down
 -------------
 

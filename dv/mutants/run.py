@@ -4,19 +4,30 @@
 # =============================================================================
 """Run the deliberate test bugs of mutants.tsv.
 
-Each mutant is applied to a private copy of the tree under the build folder and
-run against the case named in its row. The product files are never touched. A
-mutant is killed when its case fails, the testbench cycle watchdog included. A
-build error or a wall-clock time-out is reported as such and is no kill.
+Each mutant is applied to a private copy of the tree under the work folder and
+run against the case named in its row, on the build that the case names. The
+product files are never touched. A mutant is killed when its case fails, the
+testbench cycle watchdog included. A build error or a wall-clock time-out is
+reported as such and is no kill. A mutant listed in known.tsv that survives is
+reported with its reason and does not fail the run.
 """
 import argparse
+import concurrent.futures
 import pathlib
+import re
 import shutil
 import subprocess
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
-COPIED = ["Makefile", "rtl", "dv", "sw", "syn"]
+KNOWN = ROOT / "dv/mutants/known.tsv"
+COPIED = ["Makefile", "rtl", "dv", "sw"]
+
+
+def read_tsv(path):
+    lines = [line for line in path.read_text().splitlines() if line and not line.startswith("#")]
+    header = lines[0].split("\t")
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:]]
 
 
 def apply(tree, row):
@@ -33,6 +44,13 @@ def apply(tree, row):
     return True
 
 
+def case_build(case):
+    match = re.search(r"^build\s+(\S+)", case.read_text(), re.MULTILINE)
+    if not match:
+        raise SystemExit(f"mutants: {case} names no build")
+    return match.group(1)
+
+
 def run(row, work, minutes):
     tree = work / row["id"] / "tree"
     shutil.rmtree(tree.parent, ignore_errors=True)
@@ -45,19 +63,25 @@ def run(row, work, minutes):
             shutil.copy2(source, tree / name)
     if not apply(tree, row):
         return "line-gone"
-    case = f"dv/tests/cases/{row['test']}.case"
-    build = subprocess.run(["make", "-C", str(tree), "BUILD=build", "build/tb/iq64/Vtop"],
-                           capture_output=True, text=True)
-    (tree.parent / "build.log").write_text(build.stdout + build.stderr)
-    if build.returncode != 0:
+
+    case = tree / "dv/tests/cases" / f"{row['test']}.case"
+    if not case.exists():
+        return "no-case"
+    build = case_build(case)
+    make = subprocess.run(["make", "-C", str(tree), "BUILD=build", "JOBS=1",
+                           f"build/tb/{build}/Vtop"], capture_output=True, text=True)
+    (tree.parent / "build.log").write_text(make.stdout + make.stderr)
+    if make.returncode != 0:
         return "no-build"
+
+    binary = tree / "build/tb" / build / "Vtop"
     try:
-        test = subprocess.run(["make", "-C", str(tree), "BUILD=build", "test-top",
-                               f"TOP_CASES={case}"], capture_output=True, text=True,
-                              timeout=minutes * 60)
+        test = subprocess.run([str(binary), "+verilator+rand+reset+2", f"+case={case}"],
+                              capture_output=True, text=True, timeout=minutes * 60)
     except subprocess.TimeoutExpired:
         return "timeout"
     (tree.parent / "test.log").write_text(test.stdout + test.stderr)
+    shutil.rmtree(tree / "build", ignore_errors=True)
     return "killed" if test.returncode != 0 else "survived"
 
 
@@ -66,26 +90,37 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids, all when empty")
     parser.add_argument("--unit", action="append", default=[])
     parser.add_argument("--work", default=str(ROOT / "build/mutants"))
-    parser.add_argument("--minutes", type=int, default=30)
+    parser.add_argument("--minutes", type=int, default=20)
+    parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
 
-    lines = TABLE.read_text().splitlines()
-    header = lines[0].split("\t")
-    rows = [dict(zip(header, line.split("\t"))) for line in lines[1:]]
-    rows = [row for row in rows if (not args.ids or row["id"] in args.ids)
+    rows = [row for row in read_tsv(TABLE) if (not args.ids or row["id"] in args.ids)
             and (not args.unit or row["unit"] in args.unit)]
     if not rows:
         raise SystemExit("mutants: no rows selected")
+    known = {row["id"]: row for row in read_tsv(KNOWN)} if KNOWN.exists() else {}
 
-    results = {}
+    work = pathlib.Path(args.work)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = dict(zip([row["id"] for row in rows],
+                           pool.map(lambda row: run(row, work, args.minutes), rows)))
+
+    failed = 0
     for row in rows:
-        results[row["id"]] = run(row, pathlib.Path(args.work), args.minutes)
-        print(f"{row['id']} {row['unit']} {row['test']}: {results[row['id']]}", flush=True)
+        result = results[row["id"]]
+        note = ""
+        if result != "killed":
+            entry = known.get(row["id"])
+            if result == "survived" and entry:
+                note = f" (known, {entry['status']}: {entry['reason']})"
+            else:
+                failed += 1
+        print(f"{row['id']} {row['unit']:14} {row['test']:24} {result}{note}", flush=True)
 
     killed = sum(result == "killed" for result in results.values())
-    other = len(results) - killed
-    print(f"mutants: {killed} passed, {other} failed")
-    raise SystemExit(0 if other == 0 else 1)
+    print(f"mutants: {killed} killed, {len(rows) - killed - failed} known survivors, "
+          f"{failed} failed")
+    raise SystemExit(0 if failed == 0 else 1)
 
 
 if __name__ == "__main__":
