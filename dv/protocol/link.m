@@ -19,7 +19,7 @@ const
   WINDOW     : 6;
   WINDOW_RES : 4;
   HALF       : 3;
-  STALL_MAX  : 12;
+  STALL_MAX  : 4;
 
 type
   class_t    : 0 .. CLASSES - 1;
