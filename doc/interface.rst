@@ -396,7 +396,11 @@ reads it *R* + *L* slots after the matching.
 Every input has one bank of 256 entries, one per (output, class). An entry
 holds the image count *I* and the in-flight count *N*, both 9 bits. The
 nonempty bit (*I* >= 1) and the at-least-two bit (*I* >= 2) of every VOQ are
-held in flops. The operations are listed in the following table.
+held in flops. The nonempty bit equals *I* >= 1 at every request sampling
+and every validation, and the at-least-two bit equals *I* >= 2 at every
+validation. In the cycle after a commit the at-least-two bit can still show
+the count before the commit, until the commit's own read-modify-write
+refreshes it. The operations are listed in the following table.
 
 ===========================  ==================================================
 Operation                    Effect
@@ -645,8 +649,10 @@ slot *s*, the missed resolutions served in the operation window of slot *s*
 and the records cancelled in slot *s*. They are summed per (output, class)
 and added in one step in phase 5 of slot *s* + 1, after engine A has sampled
 m\ :sup:`A`\ :sub:`s+1` and before engine B validates
-m\ :sup:`B`\ :sub:`s`. A sum for a class that is in an audit at the add is
-discarded. A sum that would take the counter above the capacity sets it to
+m\ :sup:`B`\ :sub:`s`. A sum for a class that is in an audit at the add, or
+whose audit ended in the slot of the sum, is discarded, because the capacity
+written at the end of an audit already counts the cells freed since the
+baseline. A sum that would take the counter above the capacity sets it to
 the capacity and counts one CREDIT error at the output's port, which never
 happens while credits are conserved. An audit start and an audit end write
 the counter at once (0 and the capacity).
@@ -680,8 +686,10 @@ RTT_ERR         Measured RTT out of range
 CREDIT          CIOQ2: credit returns above the capacity at this output
 ==============  =============================================================
 
-A lost arrival leaves its VOQ undercounted until its next snapshot, which
-delays the cell but never loses it. A phantom grant makes the line card send
+A lost arrival leaves its VOQ undercounted until a snapshot of that VOQ
+arrives in a good word, which delays the cell but never loses it. A link that
+keeps losing the word that carries that snapshot, below the down threshold,
+delays the cell for as long as the losses last. A phantom grant makes the line card send
 a null cell.
 
 12. Resets
