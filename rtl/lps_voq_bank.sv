@@ -21,6 +21,7 @@ module lps_voq_bank
     input  logic                                link_down,
     input  logic                                image_read,
     input  logic           [  VOQ_W-1:0]        image_voq,
+    output logic                                image_taken,
     output logic           [      P-1:0][C-1:0] nonempty,
     output lps_res_evt_t                        res_evt,
     output lps_voq_entry_t                      image_entry
@@ -31,6 +32,10 @@ module lps_voq_bank
   // ===========================================================================
 
   localparam logic [SLOT_CYCLES-1:0] WINDOW_READS = window_read_phases(E);
+  localparam logic [SLOT_CYCLES-1:0] COMMIT_READS = commit_read_phases(E);
+  localparam int unsigned MAP_W = P * C;
+
+  typedef logic [P-1:0][C-1:0] voq_map_t;
 
   function automatic logic [VOQ_W-1:0] voq_of(input logic [PORT_W-1:0] out_port,
                                               input logic [CLASS_W-1:0] tclass);
@@ -42,19 +47,24 @@ module lps_voq_bank
            {1'b0, voq[CLASS_W-1:0]} < (CLASS_W + 1)'(C);
   endfunction
 
+  // one-hot bitmap of a VOQ, empty for a VOQ outside the build
+  function automatic voq_map_t voq_mask(input logic valid, input logic [VOQ_W-1:0] voq);
+    logic [MAP_W-1:0] mask;
+    mask = '0;
+    if (valid && voq_exists(voq)) begin
+      mask = MAP_W'(1) << (int'(voq[VOQ_W-1:CLASS_W]) * C + int'(voq[CLASS_W-1:0]));
+    end
+    return voq_map_t'(mask);
+  endfunction
+
   // ===========================================================================
-  // Operation from the queue (A stage)
+  // Window operation
   // ===========================================================================
 
-  lps_grant_t                 res_grant;
-  logic                       op_valid;
-  lps_bank_op_e               op_kind;
-  logic         [  VOQ_W-1:0] op_voq;
-
-  logic                       window_valid;
-  lps_bank_op_e               window_op;
-  logic         [  VOQ_W-1:0] window_voq;
-  logic         [COUNT_W-1:0] window_snap;
+  lps_grant_t               res_grant;
+  logic                     op_valid;
+  lps_bank_op_e             op_kind;
+  logic         [VOQ_W-1:0] op_voq;
 
   always_comb begin
     res_grant = res_grants[0];
@@ -86,17 +96,8 @@ module lps_voq_bank
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_valid <= 1'b0;
-      window_op    <= BANK_APPLIED;
-      window_voq   <= '0;
-      window_snap  <= '0;
-      res_evt      <= '0;
+      res_evt <= '0;
     end else begin
-      window_valid      <= op_valid;
-      window_op         <= op_kind;
-      window_voq        <= op_voq;
-      window_snap       <= word_op.snap_count;
-
       res_evt.valid     <= word_op.valid && word_op.kind == WORD_RESOLVE && res_grant.valid;
       res_evt.out_port  <= res_grant.out_port;
       res_evt.tclass    <= res_grant.tclass;
@@ -106,10 +107,48 @@ module lps_voq_bank
   end
 
   // ===========================================================================
+  // Pending commit
+  // ===========================================================================
+
+  logic             commit_any;
+  logic [VOQ_W-1:0] commit_voq;
+  logic             pending;
+  logic [VOQ_W-1:0] pending_voq;
+  logic             pending_done;
+  logic             clear_now;
+
+  always_comb begin
+    commit_any = 1'b0;
+    commit_voq = '0;
+    for (int e = 0; e < E; e++) begin
+      if (commit[e].valid) begin
+        commit_any = 1'b1;
+        commit_voq = voq_of(commit[e].out_port, commit[e].tclass);
+      end
+    end
+  end
+
+  // The bank update of a commit waits in a register for its own bank cycle.
+  // Any earlier read of the same VOQ applies it first and retires it, so the
+  // bank always sees the commit ahead of later window operations.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending     <= 1'b0;
+      pending_voq <= '0;
+    end else if (commit_any) begin
+      pending     <= 1'b1;
+      pending_voq <= commit_voq;
+    end else if (pending_done || clear_now) begin
+      pending <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Bank read (R stage)
   // ===========================================================================
 
-  logic         [    E-1:0] commit_read;
+  logic                     commit_read;
+  logic                     window_read;
   logic                     read_valid;
   logic                     read_writes;
   lps_bank_op_e             read_op;
@@ -120,33 +159,23 @@ module lps_voq_bank
   logic         [ROW_W-1:0] write_row;
   lps_voq_row_t             write_data;
 
-  // The commit reads the accepted VOQ in its commit phase before validation
-  // is known, so that its update follows in the next cycle.
+  assign commit_read = pending && COMMIT_READS[phase];
+  assign window_read = op_valid;
+  assign image_taken = image_read && !commit_read && !window_read;
+
   always_comb begin
-    read_valid  = 1'b0;
+    read_valid  = 1'b1;
     read_writes = 1'b0;
     read_op     = BANK_READ;
     read_voq    = image_voq;
-    for (int e = 0; e < E; e++) begin
-      commit_read[e] = phase == commit_phase(e) && accept[e].valid;
-    end
-
-    if (commit_read != '0) begin
-      read_valid = 1'b1;
-      read_op    = BANK_COMMIT;
-      for (int e = 0; e < E; e++) begin
-        if (commit_read[e]) begin
-          read_writes = commit[e].valid;
-          read_voq    = voq_of(accept[e].out_port, accept[e].tclass);
-        end
-      end
-    end else if (window_valid) begin
-      read_valid  = 1'b1;
+    if (commit_read) begin
+      read_voq = pending_voq;
+    end else if (window_read) begin
       read_writes = 1'b1;
-      read_op     = window_op;
-      read_voq    = window_voq;
-    end else if (image_read) begin
-      read_valid = 1'b1;
+      read_op     = op_kind;
+      read_voq    = op_voq;
+    end else if (!image_read) begin
+      read_valid = 1'b0;
     end
   end
 
@@ -175,6 +204,7 @@ module lps_voq_bank
   // Update (M stage)
   // ===========================================================================
 
+  logic                         modify_valid;
   logic                         modify_writes;
   lps_bank_op_e                 modify_op;
   logic           [  VOQ_W-1:0] modify_voq;
@@ -183,7 +213,9 @@ module lps_voq_bank
   lps_voq_row_t                 last_row;
 
   lps_voq_row_t                 base_row;
+  logic                         merge;
   lps_voq_entry_t               entry;
+  lps_voq_entry_t               entry_committed;
   lps_voq_entry_t               entry_next;
   lps_voq_row_t                 row_next;
 
@@ -194,16 +226,18 @@ module lps_voq_bank
   // written row is kept and used instead.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      modify_valid   <= 1'b0;
       modify_writes  <= 1'b0;
       modify_op      <= BANK_READ;
       modify_voq     <= '0;
       modify_snap    <= '0;
       modify_forward <= 1'b0;
     end else begin
+      modify_valid   <= read_valid;
       modify_writes  <= read_valid && read_writes;
       modify_op      <= read_op;
       modify_voq     <= read_voq;
-      modify_snap    <= window_snap;
+      modify_snap    <= word_op.snap_count;
       modify_forward <= read_valid && write_en && write_row == read_row;
     end
   end
@@ -212,32 +246,34 @@ module lps_voq_bank
     if (write_en) last_row <= write_data;
   end
 
-  assign base_row   = modify_forward ? last_row : read_data;
-  assign entry      = base_row[modify_voq[0]];
-  assign entry_next = apply_op(modify_op, entry, modify_snap);
+  assign base_row        = modify_forward ? last_row : read_data;
+  assign entry           = base_row[modify_voq[0]];
+  assign merge           = modify_valid && pending && pending_voq == modify_voq;
+  assign pending_done    = merge;
+  assign entry_committed = merge ? apply_op(BANK_COMMIT, entry, '0) : entry;
+  assign entry_next      = apply_op(modify_op, entry_committed, modify_snap);
 
   always_comb begin
     row_next                = base_row;
     row_next[modify_voq[0]] = entry_next;
   end
 
-  assign write_en = modify_writes || sweeping;
-  assign write_row = modify_writes ? modify_voq[VOQ_W-1:1] : sweep_row;
-  assign write_data = modify_writes ? row_next : '0;
+  assign write_en = (modify_valid && (modify_writes || merge)) || sweeping;
+  assign write_row = sweeping ? sweep_row : modify_voq[VOQ_W-1:1];
+  assign write_data = sweeping ? '0 : row_next;
 
   // a bank being cleared reads as zero
-  assign image_entry = sweeping ? '0 : entry;
+  assign image_entry = sweeping ? '0 : entry_next;
 
   // ===========================================================================
   // Bank clear
   // ===========================================================================
 
   logic clear_pending;
-  logic clear_now;
 
   // The bitmaps are cleared at the start of the window of the slot of the link
-  // down, after the update of the engine A commit in that slot and before any
-  // later validation. The rows follow at one per cycle, which takes 16 slots.
+  // down, after the engine A commit of that slot, whose bank update is dropped.
+  // The rows follow at one per cycle, which takes 16 slots.
   assign clear_now = clear_pending && phase == PH_BANK_CLEAR;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -263,33 +299,35 @@ module lps_voq_bank
   // Bitmaps
   // ===========================================================================
 
-  logic                refresh;
-  logic                refresh_nonempty;
-  logic                refresh_two;
-  logic [P-1:0][C-1:0] at_least_two;
-  logic [P-1:0][C-1:0] refresh_hit;
-  logic [P-1:0][C-1:0] commit_hit;
+  logic     refresh;
+  logic     refresh_nonempty;
+  logic     refresh_two;
+  voq_map_t refresh_map;
+  voq_map_t commit_map;
+  voq_map_t at_least_two;
+  voq_map_t two_next;
 
-  // only operations that change I touch the bits
-  assign refresh          = modify_writes && modify_op != BANK_APPLIED;
+  // only a change of I touches the bits
+  assign refresh = merge || (modify_valid && modify_writes && modify_op != BANK_APPLIED);
   assign refresh_nonempty = entry_next.image != '0;
-  assign refresh_two      = entry_next.image > COUNT_W'(1);
+  assign refresh_two = entry_next.image > COUNT_W'(1);
 
+  assign refresh_map = voq_mask(refresh, modify_voq);
+
+  // The decode runs from the accepted fields, parallel to validation, and only
+  // the valid bits gate it.
   always_comb begin
-    for (int o = 0; o < P; o++) begin
-      for (int c = 0; c < C; c++) begin
-        refresh_hit[o][c] = refresh && modify_voq == {PORT_W'(o), CLASS_W'(c)};
-        commit_hit[o][c]  = 1'b0;
-        for (int e = 0; e < E; e++) begin
-          commit_hit[o][c] |= commit[e].valid &&
-              voq_of(commit[e].out_port, commit[e].tclass) == {PORT_W'(o), CLASS_W'(c)};
-        end
-      end
+    commit_map = '0;
+    for (int e = 0; e < E; e++) begin
+      commit_map |= voq_mask(commit[e].valid, voq_of(commit[e].out_port, commit[e].tclass));
     end
   end
 
   // A commit takes the at-least-two bit as it stands after every older
-  // operation, the one completing in this cycle included.
+  // operation, the one completing in this cycle included. Its own at-least-two
+  // bit is corrected when its bank update is done.
+  assign two_next = (at_least_two & ~refresh_map) | (refresh_map & {MAP_W{refresh_two}});
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nonempty     <= '0;
@@ -298,16 +336,10 @@ module lps_voq_bank
       nonempty     <= '0;
       at_least_two <= '0;
     end else begin
-      for (int o = 0; o < P; o++) begin
-        for (int c = 0; c < C; c++) begin
-          if (commit_hit[o][c]) begin
-            nonempty[o][c] <= refresh_hit[o][c] ? refresh_two : at_least_two[o][c];
-          end else if (refresh_hit[o][c]) begin
-            nonempty[o][c] <= refresh_nonempty;
-          end
-          if (refresh_hit[o][c]) at_least_two[o][c] <= refresh_two;
-        end
-      end
+      nonempty     <= (nonempty & ~(refresh_map | commit_map)) |
+                      (refresh_map & ~commit_map & {MAP_W{refresh_nonempty}}) |
+                      (commit_map & two_next);
+      at_least_two <= two_next;
     end
   end
 
@@ -316,22 +348,40 @@ module lps_voq_bank
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic           commit_nonempty;
+  lps_voq_entry_t entry_before;
+
+  assign commit_nonempty = (commit_map & nonempty) != '0;
+  assign entry_before    = entry;
+
   default disable iff (!rst_n);
 
   default clocking cb @(posedge clk);
   endclocking
 
-  a_one_bank_read :
-  assert property ($onehot0({commit_read != '0, window_valid, image_read}));
+  a_one_commit :
+  assert property ($onehot0(commit_map));
+
+  a_commit_retired :
+  assert property (commit_any |-> !pending || pending_done);
+
+  a_commit_nonempty :
+  assert property (commit_any |-> commit_nonempty);
 
   a_window_phase :
-  assert property (window_valid |-> WINDOW_READS[phase]);
+  assert property (window_read |-> WINDOW_READS[phase] && !commit_read);
 
   a_sweep_idle :
-  assert property (sweeping |-> !modify_writes && !window_valid);
+  assert property (sweeping |-> !(modify_valid && (modify_writes || merge)) && !pending);
 
   a_image_no_wrap :
-  assert property (modify_writes && modify_op == BANK_COMMIT |-> entry.image != '0);
+  assert property (merge |-> entry_before.image != '0);
+
+  a_inflight_no_wrap :
+  assert property (modify_valid && (modify_writes || merge) |->
+                   (merge ? entry_committed.inflight >= entry_before.inflight : 1'b1) &&
+                   (modify_op inside {BANK_APPLIED, BANK_MISSED} ?
+                        entry_next.inflight <= entry_committed.inflight : 1'b1));
 
   a_arrival_exists :
   assert property (word_op.valid && word_op.kind == WORD_ARRIVAL |-> voq_exists(word_op.voq));
@@ -339,28 +389,12 @@ module lps_voq_bank
   for (genvar e = 0; e < E; e++) begin : g_commit_checks
     localparam logic [PHASE_W-1:0] COMMIT_PHASE = commit_phase(e);
 
-    logic [VOQ_W-1:0] commit_voq;
-    logic [VOQ_W-1:0] accept_voq;
-    logic             commit_nonempty;
-
-    assign commit_voq = voq_of(commit[e].out_port, commit[e].tclass);
-    assign accept_voq = voq_of(accept[e].out_port, accept[e].tclass);
-
-    always_comb begin
-      commit_nonempty = 1'b0;
-      for (int o = 0; o < P; o++) begin
-        for (int c = 0; c < C; c++) begin
-          if (commit_voq == {PORT_W'(o), CLASS_W'(c)}) commit_nonempty = nonempty[o][c];
-        end
-      end
-    end
-
     a_commit_accepted :
-    assert property (commit[e].valid |->
-                     phase == COMMIT_PHASE && accept[e].valid && commit_voq == accept_voq);
-
-    a_commit_nonempty :
-    assert property (commit[e].valid |-> commit_nonempty);
+    assert property (commit[e].valid |-> phase == COMMIT_PHASE && accept[e].valid && voq_of(
+        commit[e].out_port, commit[e].tclass
+    ) == voq_of(
+        accept[e].out_port, accept[e].tclass
+    ));
   end
 `endif
 

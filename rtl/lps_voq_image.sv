@@ -52,14 +52,21 @@ module lps_voq_image
   // Image read port
   // ===========================================================================
 
+  localparam int unsigned INDEX_W = $clog2(P);
+
   lps_img_rd_req_t              image_request;
+  logic            [     P-1:0] image_taken;
+  logic                         image_outside;
   logic                         image_issue;
   logic                         image_landing;
   logic            [PORT_W-1:0] image_port;
   lps_voq_entry_t  [     P-1:0] image_entries;
   lps_voq_entry_t               image_selected;
 
-  assign image_issue = image_request.valid && phase == PH_IMAGE_READ;
+  // The read waits for a spare cycle of its bank. An input number at or
+  // above P has no bank and reads as zero at once.
+  assign image_outside = {1'b0, image_request.in_port} >= (PORT_W + 1)'(P);
+  assign image_issue   = image_request.valid && (image_outside || image_taken != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,13 +89,8 @@ module lps_voq_image
     end
   end
 
-  // an input number at or above P reads as zero
-  always_comb begin
-    image_selected = '0;
-    for (int i = 0; i < P; i++) begin
-      if (image_port == PORT_W'(i)) image_selected = image_entries[i];
-    end
-  end
+  assign image_selected = {1'b0, image_port} < (PORT_W + 1)'(P) ?
+                          image_entries[image_port[INDEX_W-1:0]] : '0;
 
   // ===========================================================================
   // Inputs
@@ -98,6 +100,7 @@ module lps_voq_image
   logic    [P-1:0]            res_take;
   logic    [P-1:0]            res_done;
   logic    [P-1:0]            ring_re;
+  logic    [P-1:0]            ring_grant;
   logic    [P-1:0][POS_W-1:0] ring_raddr;
   record_t [P-1:0]            ring_record;
 
@@ -127,10 +130,8 @@ module lps_voq_image
         .word_op   (word_op)
     );
 
-    // the two inputs of a ring take turns, the even one in odd phases
     lps_voq_prefetch #(
-        .CFG     (CFG),
-        .READ_ODD(i % 2 == 0)
+        .CFG(CFG)
     ) u_prefetch (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -146,6 +147,7 @@ module lps_voq_image
         .res_grants(res_grants),
         .ring_re   (ring_re[i]),
         .ring_raddr(ring_raddr[i]),
+        .ring_grant(ring_grant[i]),
         .ring_rdata(ring_record[i])
     );
 
@@ -160,8 +162,9 @@ module lps_voq_image
         .accept     (input_accept),
         .commit     (input_commit),
         .link_down  (link_down[i]),
-        .image_read (image_issue && image_request.in_port == PORT_W'(i)),
+        .image_read (image_request.valid && image_request.in_port == PORT_W'(i)),
         .image_voq  (image_request.voq),
+        .image_taken(image_taken[i]),
         .nonempty   (nonempty[i]),
         .res_evt    (res_evt[i]),
         .image_entry(image_entries[i])
@@ -177,6 +180,8 @@ module lps_voq_image
     ring_row_t             read_row;
     logic                  read_en;
     logic      [POS_W-1:0] read_pos;
+    logic                  owner_even;
+    logic                  same_pos;
 
     always_comb begin
       for (int side = 0; side < 2; side++) begin
@@ -185,8 +190,17 @@ module lps_voq_image
       end
     end
 
-    assign read_en  = phase[0] ? ring_re[2*k] : ring_re[2*k+1];
-    assign read_pos = phase[0] ? ring_raddr[2*k] : ring_raddr[2*k+1];
+    // The two inputs take turns, the even one in odd phases. A turn left
+    // unused goes to the other input, and a read of the position the other
+    // input wants serves both, because a row holds both records.
+    assign owner_even = phase[0];
+    assign same_pos = ring_raddr[2*k] == ring_raddr[2*k+1];
+
+    assign ring_grant[2*k] = ring_re[2*k] && (owner_even || !ring_re[2*k+1] || same_pos);
+    assign ring_grant[2*k+1] = ring_re[2*k+1] && (!owner_even || !ring_re[2*k] || same_pos);
+
+    assign read_en = ring_re[2*k] || ring_re[2*k+1];
+    assign read_pos = ring_grant[2*k] ? ring_raddr[2*k] : ring_raddr[2*k+1];
 
     lps_ram_1r1w #(
         .DEPTH (CFG.ring_depth),
@@ -215,11 +229,17 @@ module lps_voq_image
   default clocking cb @(posedge clk);
   endclocking
 
+  a_image_taken :
+  assert property ($onehot0(image_taken) && (image_taken == '0 || image_request.valid));
+
   for (genvar p = 0; p < P; p++) begin : g_port_checks
     a_ring_write :
     assert property (ring_wr[p].valid |->
                      phase == PH_TX_DRIVE && ring_wr[p].pos == slot_seq[POS_W-1:0] &&
                      ring_wr[p].valid == ring_wr[p^1].valid);
+
+    a_ring_grant :
+    assert property (ring_grant[p] |-> ring_re[p]);
 
     if (E == 1) begin : g_single_grant
       a_ring_no_grant_b :

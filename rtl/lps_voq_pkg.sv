@@ -19,21 +19,29 @@ package lps_voq_pkg;
   localparam int unsigned PREFETCH_W = $clog2(PREFETCH_DEPTH);
 
   localparam logic [PHASE_W-1:0] PH_PICK_FIRST = PH_RX_OPS;
-  localparam logic [PHASE_W-1:0] PH_PICK_LAST = PHASE_W'(SLOT_CYCLES - 1);
-  localparam logic [PHASE_W-1:0] PH_IMAGE_READ = 3'd2;
   localparam logic [PHASE_W-1:0] PH_BANK_CLEAR = PH_SAMPLE_A;
 
-  // Phases in which window operations read the bank. CIOQ2 keeps phase 2 for
-  // the image read because both commit phases are taken.
-  function automatic logic [SLOT_CYCLES-1:0] window_read_phases(int unsigned engines);
-    return engines == 1 ? 8'b1111_0011 : 8'b0111_0011;
+  // Window picks. CIOQ2 picks three before and three after the engine B
+  // commit, and its last pick falls into phase 0 of the next slot.
+  function automatic logic [SLOT_CYCLES-1:0] window_pick_phases(int unsigned engines);
+    return engines == 1 ? 8'b1111_1100 : 8'b1101_1101;
   endfunction
 
-  // The queue picks every operation two cycles before its bank read.
-  function automatic logic [SLOT_CYCLES-1:0] window_pick_phases(int unsigned engines);
-    logic [SLOT_CYCLES-1:0] reads;
-    reads = window_read_phases(engines);
-    return {reads[1:0], reads[SLOT_CYCLES-1:2]};
+  function automatic logic [PHASE_W-1:0] window_last_pick(int unsigned engines);
+    return engines == 1 ? PHASE_W'(SLOT_CYCLES - 1) : PHASE_W'(0);
+  endfunction
+
+  // bank read one cycle after the pick
+  function automatic logic [SLOT_CYCLES-1:0] window_read_phases(int unsigned engines);
+    logic [SLOT_CYCLES-1:0] picks;
+    picks = window_pick_phases(engines);
+    return {picks[SLOT_CYCLES-2:0], picks[SLOT_CYCLES-1]};
+  endfunction
+
+  // Read-modify-write of a validated commit. Its update lands in the commit
+  // cycle of the other engine, or before the next commit in IQ64.
+  function automatic logic [SLOT_CYCLES-1:0] commit_read_phases(int unsigned engines);
+    return engines == 1 ? 8'b0000_0010 : 8'b0100_0100;
   endfunction
 
   function automatic logic [PHASE_W-1:0] commit_phase(int unsigned engine);

@@ -7,7 +7,6 @@ module lps_voq_prefetch
   import lps_voq_pkg::*;
 #(
     parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    parameter bit READ_ODD = 1'b0,
     localparam int unsigned E = CFG.engines
 ) (
     input  logic                     clk,
@@ -24,6 +23,7 @@ module lps_voq_prefetch
     output lps_grant_t [      E-1:0] res_grants,
     output logic                     ring_re,
     output logic       [  POS_W-1:0] ring_raddr,
+    input  logic                     ring_grant,
     input  lps_grant_t [      E-1:0] ring_rdata
 );
 
@@ -37,10 +37,12 @@ module lps_voq_prefetch
   logic    [         SEQ_W-1:0] res_ptr;
   logic    [         SEQ_W-1:0] fetch_pos;
   logic    [PREFETCH_DEPTH-1:0] fetched;
+  logic                         head_empty;
   record_t                      buffer     [PREFETCH_DEPTH];
   logic                         land_valid;
   logic    [    PREFETCH_W-1:0] land_slot;
   logic    [    PREFETCH_W-1:0] take_slot;
+  logic                         take_empty;
 
   logic    [         SEQ_W-1:0] ahead;
   logic    [         SEQ_W-1:0] behind;
@@ -48,19 +50,19 @@ module lps_voq_prefetch
   logic                         fetch;
 
   // Positions run ahead of the words so that a word after lost ones finds its
-  // first four records already fetched. A position is read only once its grant
+  // first records already fetched. A position is read only once its grant
   // word has left, which also keeps the read off the row written in phase 0.
-  assign ahead = fetch_pos - res_ptr;
-  assign behind = slot_seq - fetch_pos;
-  assign departed = !behind[SEQ_W-1] && !(phase == PH_TX_DRIVE && behind == '0);
+  assign ahead      = fetch_pos - res_ptr;
+  assign behind     = slot_seq - fetch_pos;
+  assign departed   = !behind[SEQ_W-1] && !(phase == PH_TX_DRIVE && behind == '0);
 
-  assign fetch     = synced && !link_down && phase[0] == READ_ODD &&
-                     ahead < SEQ_W'(PREFETCH_DEPTH) && departed;
-
-  assign ring_re = fetch;
+  assign ring_re    = synced && !link_down && ahead < SEQ_W'(PREFETCH_DEPTH) && departed;
   assign ring_raddr = fetch_pos[POS_W-1:0];
+  assign fetch      = ring_re && ring_grant;
 
-  assign res_ready = synced && (fetched[res_ptr[PREFETCH_W-1:0]] || (fetch && ahead == '0));
+  // The marker position carries no grants, so the echo word resolves it
+  // without a ring read and can be picked in the cycle it arrives.
+  assign res_ready  = synced ? head_empty || fetched[res_ptr[PREFETCH_W-1:0]] : word_valid;
 
   // ===========================================================================
   // Fetch and consume
@@ -68,19 +70,22 @@ module lps_voq_prefetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      synced    <= 1'b0;
-      res_ptr   <= '0;
-      fetch_pos <= '0;
-      fetched   <= '0;
+      synced     <= 1'b0;
+      res_ptr    <= '0;
+      fetch_pos  <= '0;
+      fetched    <= '0;
+      head_empty <= 1'b0;
     end else if (link_down) begin
-      synced  <= 1'b0;
-      fetched <= '0;
+      synced     <= 1'b0;
+      fetched    <= '0;
+      head_empty <= 1'b0;
     end else if (!synced) begin
       if (word_valid) begin
-        synced    <= 1'b1;
-        res_ptr   <= word_first;
-        fetch_pos <= word_first;
-        fetched   <= '0;
+        synced     <= 1'b1;
+        res_ptr    <= word_first + SEQ_W'(res_done);
+        fetch_pos  <= word_first + 1'b1;
+        fetched    <= '0;
+        head_empty <= !res_done;
       end
     end else begin
       if (fetch) begin
@@ -90,6 +95,7 @@ module lps_voq_prefetch
       if (res_done) begin
         fetched[res_ptr[PREFETCH_W-1:0]] <= 1'b0;
         res_ptr                          <= res_ptr + 1'b1;
+        head_empty                       <= 1'b0;
       end
     end
   end
@@ -99,10 +105,14 @@ module lps_voq_prefetch
       land_valid <= 1'b0;
       land_slot  <= '0;
       take_slot  <= '0;
+      take_empty <= 1'b0;
     end else begin
       land_valid <= fetch;
       land_slot  <= fetch_pos[PREFETCH_W-1:0];
-      if (res_take) take_slot <= res_ptr[PREFETCH_W-1:0];
+      if (res_take) begin
+        take_slot  <= res_ptr[PREFETCH_W-1:0];
+        take_empty <= !synced || head_empty;
+      end
     end
   end
 
@@ -110,8 +120,9 @@ module lps_voq_prefetch
     if (land_valid) buffer[land_slot] <= ring_rdata;
   end
 
-  // record of the position taken in the previous cycle
-  assign res_grants = land_valid && land_slot == take_slot ? ring_rdata : buffer[take_slot];
+  // A record is fetched at least one cycle before its pick, so it is in the
+  // buffer by the bank read.
+  assign res_grants = take_empty ? '0 : buffer[take_slot];
 
   // ===========================================================================
   // Assertions

@@ -30,6 +30,7 @@ module lps_voq_queue
   localparam int unsigned OCCUPANCY_W = $clog2(DEPTH + 1);
   localparam int unsigned RES_USED_W = $clog2(RES_CAP + 1);
   localparam logic [SLOT_CYCLES-1:0] PICK = window_pick_phases(E);
+  localparam logic [PHASE_W-1:0] PICK_LAST = window_last_pick(E);
 
   typedef struct packed {
     logic [SEQ_W:0]     res_left;
@@ -88,7 +89,7 @@ module lps_voq_queue
   logic          [OCCUPANCY_W-1:0] occupancy_next;
 
   // An empty queue serves the word arriving in the first pick phase directly,
-  // so that a word after lost ones can still use all six bank cycles.
+  // so that a word after lost ones can still use all six picks.
   assign pick_phase = PICK[phase];
   assign bypass     = occupancy == '0 && rx_ops.valid;
   assign head_valid = (occupancy != '0 || bypass) && !link_down;
@@ -178,7 +179,7 @@ module lps_voq_queue
       res_used  <= res_used_now + RES_USED_W'(res_take && !head_word.res_part);
 
       // the queue is final after the last pick, ahead of the next word
-      if (phase == PH_PICK_LAST) queue_full <= occupancy_next == OCCUPANCY_W'(DEPTH);
+      if (phase == PICK_LAST) queue_full <= occupancy_next == OCCUPANCY_W'(DEPTH);
     end
   end
 
@@ -204,23 +205,55 @@ module lps_voq_queue
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic stall;
-  logic window_stalled;
-  logic servable;
+  // cycle after the last pick of the window, and of its first half in CIOQ2
+  localparam logic [SLOT_CYCLES-1:0] HALF_END = E == 1 ? 8'b0000_0001 : 8'b0010_0010;
 
-  // A pick lost to a missing ring entry is harmless only when the window would
-  // have ended without it.
+  logic             stall;
+  logic             half_stalled;
+  logic             servable;
+  logic             served_any;
+  logic [SEQ_W-1:0] served_seq;
+  logic [SEQ_W-1:0] seq_step;
+  logic             resolved_any;
+  logic [SEQ_W-1:0] resolved_pos;
+  logic [SEQ_W-1:0] position;
+
+  // A pick lost to a missing ring entry is harmless only when the half window
+  // would have ended without it.
   assign stall = pick_phase && head_valid && head_kind == WORD_RESOLVE && res_allowed && !res_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) window_stalled <= 1'b0;
-    else if (link_down) window_stalled <= 1'b0;
-    else window_stalled <= (window_stalled && phase != PH_PICK_FIRST) || stall;
+    if (!rst_n) half_stalled <= 1'b0;
+    else if (link_down) half_stalled <= 1'b0;
+    else half_stalled <= (half_stalled && !HALF_END[phase]) || stall;
   end
 
   assign servable = occupancy != '0 &&
                     (head_kind != WORD_RESOLVE || head_word.res_part ||
                      res_used < RES_USED_W'(RES_CAP));
+
+  // served words and resolved positions, tracked apart from the queue
+  assign position = head_word.seq - SEQ_W'(res_age);
+  assign seq_step = head_word.seq - served_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      served_any   <= 1'b0;
+      served_seq   <= '0;
+      resolved_any <= 1'b0;
+      resolved_pos <= '0;
+    end else if (link_down) begin
+      served_any   <= 1'b0;
+      resolved_any <= 1'b0;
+    end else if (issue) begin
+      served_any <= 1'b1;
+      served_seq <= head_word.seq;
+      if (res_done) begin
+        resolved_any <= 1'b1;
+        resolved_pos <= position;
+      end
+    end
+  end
 
   default disable iff (!rst_n);
 
@@ -237,13 +270,19 @@ module lps_voq_queue
   assert property (rx_ops.valid && !link_down |-> occupancy < OCCUPANCY_W'(DEPTH));
 
   a_queue_full_stable :
-  assert property (!(phase inside {PH_RX_OPS, PH_PICK_LAST}) |=> $stable(queue_full));
+  assert property (!(phase inside {PH_RX_OPS, PICK_LAST}) |=> $stable(queue_full));
 
   a_window_complete :
-  assert property (phase == PH_RX_SAMPLE |-> !(window_stalled && servable));
+  assert property (HALF_END[phase] |-> !(half_stalled && servable));
 
   a_res_cap :
   assert property (res_used <= RES_USED_W'(RES_CAP));
+
+  a_words_in_order :
+  assert property (issue && served_any |-> !seq_step[SEQ_W-1]);
+
+  a_positions_in_order :
+  assert property (res_done && resolved_any |-> position == resolved_pos + 1'b1);
 `endif
 
 endmodule
