@@ -15,6 +15,22 @@ void ApbMaster::start(bool write, uint32_t address, uint32_t data) {
   result_ = ApbResult{};
 }
 
+void ApbMaster::start_now(bool write, uint32_t address, uint32_t data) {
+  start(write, address, data);
+  pending_ = false;
+  pins_ = request_;
+  pins_.penable = false;
+  state_ = kSetup;
+}
+
+void ApbMaster::reset() {
+  state_ = kIdle;
+  pending_ = false;
+  pins_ = ApbPins{};
+  result_ = ApbResult{};
+  wait_cycles_ = 0;
+}
+
 void ApbMaster::rising_edge(bool pready, uint32_t prdata, bool pslverr) {
   switch (state_) {
     case kSetup:

@@ -28,6 +28,13 @@ class ApbMaster {
  public:
   // One access at a time. The result is valid once done is set.
   void start(bool write, uint32_t address, uint32_t data);
+
+  // Put the setup phase on the pins at once, for an access in the first
+  // cycle after a reset. Only allowed while idle.
+  void start_now(bool write, uint32_t address, uint32_t data);
+
+  // APB reset: back to idle with the pins released
+  void reset();
   const ApbResult& result() const { return result_; }
 
   // Called just before each rising edge of pclk with the slave outputs.

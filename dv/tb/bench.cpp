@@ -7,6 +7,7 @@
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
+#include <limits>
 #include <sstream>
 #include <stdexcept>
 
@@ -43,6 +44,12 @@ int voq_index(int in_port, int out_port, int tclass) {
 std::string hex(uint64_t value) {
   char text[24];
   std::snprintf(text, sizeof text, "0x%016" PRIx64, value);
+  return text;
+}
+
+std::string hex32(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08" PRIx32, value);
   return text;
 }
 
@@ -105,6 +112,21 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
                          seed_hash(spec.seed + "/egress/" + std::to_string(p)));
   }
 
+  // image read port bookkeeping
+  for (int p = 0; p < kPorts; ++p) card_lines_.emplace_back(ingress_delay_[p]);
+  seen_occupancy_.assign(kPorts, std::vector<int>(kPorts * kClasses, 0));
+  inflight_.assign(kPorts, std::vector<int>(kPorts * kClasses, 0));
+  last_change_.assign(kPorts, std::vector<long>(kPorts * kClasses, 0));
+  last_bad_.assign(kPorts, 0);
+  faults_seen_.assign(2 * kPorts, 0);
+  probe_cursor_.assign(kPorts, 0);
+  was_up_.assign(kPorts, false);
+  last_commit_.assign(kPorts, -1);
+  downs_.assign(kPorts, 0);
+  downs_after_commit_.assign(kPorts, 0);
+  for (const TargetSpec& target : spec.targets)
+    if (target.kind == TargetSpec::kImage) image_settle_ = target.within;
+
   // faults
   for (const InjectSpec& inject : spec.injections) {
     for (int p = inject.ports.first; p <= inject.ports.last; ++p) {
@@ -142,12 +164,6 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
       quantum_written_[o] = true;
     }
 
-  // register values after core reset
-  model_cfg_.ports = kPorts;
-  model_cfg_.engines = kEngines;
-  model_cfg_.port_enable.assign(kPorts, true);
-  model_cfg_.force_down.assign(kPorts, false);
-  model_cfg_.quantum.assign(kPorts, {1, 1, 1, 1});
 
   // reference bookkeeping
   xbar_ = empty_xbar();
@@ -166,6 +182,11 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
   stats_.latency_min.assign(spec.probes.size(), -1);
   stats_.latency_max.assign(spec.probes.size(), -1);
   stats_.latency_count.assign(spec.probes.size(), 0);
+  stats_.reference_slot.assign(spec.targets.size(), -1);
+  stats_.first_grant.assign(spec.targets.size(), -1);
+  stats_.streak_first.assign(spec.targets.size(), -1);
+  stats_.streak_last.assign(spec.targets.size(), -1);
+  stats_.streak_count.assign(spec.targets.size(), 0);
 
   // DUT
   top_ = std::make_unique<Vtop>(&context_, "top");
@@ -220,6 +241,7 @@ void Bench::advance() {
     pclk_ = !pclk_;
     top_->pclk = pclk_;
     next_pclk_ += kPclkHalf;
+    if (pclk_) ++pclk_rises_;
   }
   top_->eval();
 
@@ -232,6 +254,10 @@ void Bench::advance() {
       apb_release_pending_ = false;
       apb_in_reset_ = false;
       top_->presetn = 1;
+    }
+    if (prime_ && !apb_in_reset_ && pclk_rises_ >= prime_after_rises_) {
+      prime_ = false;
+      apb_.start_now(false, LPS_CTRL, 0);
     }
     const ApbPins& pins = apb_.pins();
     top_->psel = pins.psel;
@@ -256,6 +282,7 @@ void Bench::clk_fall() {
     top_->rst_n = 1;
     core_in_reset_ = false;
     phase_ = 0;
+    if (prime_) prime_after_rises_ = pclk_rises_ + 2;
     release_core();
   }
   if (phase_ == 0) {
@@ -293,8 +320,46 @@ void Bench::reset_core() {
   ++epoch_;
   model_.reset();
   run_cycles(40 + static_cast<long>(rng_() % 8));
+  prime_access(kRtt << LPS_CTRL_R_SHIFT, -1, "core reset");
   release_pending_ = true;
   while (core_in_reset_) advance();
+  finish_primed_access();
+}
+
+// The access is placed on the pins for the first pclk cycle in which the
+// block must accept it: right at the APB release, or after the second pclk
+// edge that follows the core release.
+void Bench::prime_access(uint32_t expected_ctrl, long after_rises, const std::string& which) {
+  prime_ = true;
+  prime_after_rises_ = after_rises < 0 ? std::numeric_limits<long>::max() : after_rises;
+  prime_expected_ = expected_ctrl;
+  prime_name_ = which;
+}
+
+void Bench::finish_primed_access() {
+  while ((prime_ || !apb_.result().done) && !stop_) advance();
+  const ApbResult& result = apb_.result();
+  std::ostringstream text;
+  text << "CTRL read in the first cycle after the " << prime_name_ << " at slot " << dut_slot_;
+  if (result.timeout || result.error)
+    fail("reset", text.str() + (result.timeout ? " timed out" : " got pslverr"));
+  else if (result.rdata != prime_expected_)
+    fail("reset", text.str() + " returned " + hex32(result.rdata) + " expected " + hex32(prime_expected_));
+  else
+    figure("first access after " + prime_name_, "completed, CTRL " + hex32(result.rdata));
+}
+
+void Bench::reset_apb() {
+  top_->presetn = 0;
+  top_->eval();
+  apb_in_reset_ = true;
+  apb_.reset();
+  run_cycles(24 + static_cast<long>(rng_() % 8));
+  const uint32_t ctrl = (model_cfg_.enable ? LPS_CTRL_ENABLE_MASK : 0) |
+                        static_cast<uint32_t>(model_cfg_.rtt_max) << LPS_CTRL_R_SHIFT;
+  prime_access(ctrl, 0, "APB reset");
+  apb_release_pending_ = true;
+  finish_primed_access();
 }
 
 void Bench::release_core() {
@@ -308,8 +373,22 @@ void Bench::release_core() {
   expected_ = Expected{};
   expected_.xbar = empty_xbar();
 
-  model_cfg_.enable = false;
+  // register values after core reset
+  model_cfg_ = lps::ModelConfig{};
+  model_cfg_.ports = kPorts;
+  model_cfg_.engines = kEngines;
+  model_cfg_.port_enable.assign(kPorts, true);
+  model_cfg_.force_down.assign(kPorts, false);
   model_cfg_.quantum.assign(kPorts, {1, 1, 1, 1});
+  initial_cfg_ = model_cfg_;
+  rtt_applied_ = kRtt;
+  changes_.clear();
+  history_valid_.clear();
+  history_word_.clear();
+  deferred_ = Deferred{};
+  live_.clear();
+  inflight_until_.clear();
+  for (auto& row : inflight_) std::fill(row.begin(), row.end(), 0);
   if (model_failed_) return;
   try {
     model_ = std::make_unique<lps::Model>(model_cfg_);
@@ -323,15 +402,19 @@ void Bench::release_core() {
 // Registers
 // =============================================================================
 
-bool Bench::reg_access(bool write, uint32_t address, uint32_t data, uint32_t& rdata) {
+ApbResult Bench::transfer(bool write, uint32_t address, uint32_t data) {
   apb_.start(write, address, data);
   do advance();
   while (!apb_.result().done);
-  const ApbResult& result = apb_.result();
+  return apb_.result();
+}
+
+bool Bench::reg_access(bool write, uint32_t address, uint32_t data, uint32_t& rdata) {
+  const ApbResult result = transfer(write, address, data);
   rdata = result.rdata;
   if (result.timeout || result.error) {
     std::ostringstream text;
-    text << (write ? "write " : "read ") << hex(address) << (result.timeout ? " timed out" : " got pslverr");
+    text << (write ? "write " : "read ") << hex32(address) << (result.timeout ? " timed out" : " got pslverr");
     fail("apb", text.str());
     return false;
   }
@@ -349,20 +432,64 @@ void Bench::reg_write(uint32_t address, uint32_t data) {
   reg_access(true, address, data, ignored);
 }
 
+// Writes before bring-up take effect in the model after the access, because
+// no port is up yet and the slot of effect cannot show.
 void Bench::configure() {
   // the APB side sees the core leave reset through a synchronizer
   run_cycles(32);
 
-  for (int o = 0; o < kPorts; ++o) {
-    if (!quantum_written_[o]) continue;
-    reg_write(LPS_PORT_REG(o, LPS_QUANTUM), quantum_field(quantum_[o]));
-    model_cfg_.quantum[o] = quantum_[o];
-    if (model_) model_->set_config(model_cfg_);
-  }
+  std::vector<std::pair<uint32_t, uint32_t>> writes;
+  for (const AccessSpec& access : spec_.accesses)
+    if (access.at < 0) writes.emplace_back(access.address, access.data);
+  for (int o = 0; o < kPorts; ++o)
+    if (quantum_written_[o]) writes.emplace_back(LPS_PORT_REG(o, LPS_QUANTUM), quantum_field(quantum_[o]));
+  writes.emplace_back(LPS_CTRL, LPS_CTRL_ENABLE_MASK | static_cast<uint32_t>(spec_.rtt) << LPS_CTRL_R_SHIFT);
 
-  reg_write(LPS_CTRL, LPS_CTRL_ENABLE_MASK | kRtt << LPS_CTRL_R_SHIFT);
-  model_cfg_.enable = true;
-  if (model_) model_->set_config(model_cfg_);
+  for (const auto& [address, data] : writes) {
+    reg_write(address, data);
+    if (model_register(address, data, model_cfg_) && model_) {
+      model_->set_config(model_cfg_);
+      changes_.push_back({dut_slot_ + 1, model_cfg_});
+    }
+  }
+}
+
+// Register fields that the model mirrors. A CTRL write with R outside 1 to
+// 64 must leave the whole register unchanged.
+bool Bench::model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg) const {
+  if (address == LPS_CTRL) {
+    const int rtt = static_cast<int>(lps_field_get(data, LPS_CTRL_R_MASK, LPS_CTRL_R_SHIFT));
+    if (rtt < 1 || rtt > kRtt) return false;
+    cfg.enable = data & LPS_CTRL_ENABLE_MASK;
+    cfg.rtt_max = rtt;
+    return true;
+  }
+  if (address == LPS_LINK_CFG) {
+    cfg.up_thresh = static_cast<int>(lps_field_get(data, LPS_LINK_CFG_UP_MASK, LPS_LINK_CFG_UP_SHIFT));
+    cfg.down_thresh = static_cast<int>(lps_field_get(data, LPS_LINK_CFG_DOWN_MASK, LPS_LINK_CFG_DOWN_SHIFT));
+    cfg.down_window =
+        static_cast<int>(lps_field_get(data, LPS_LINK_CFG_WINDOW_MASK, LPS_LINK_CFG_WINDOW_SHIFT));
+    return true;
+  }
+  if (address == LPS_CREDIT_CFG) {
+    cfg.credit_cap = static_cast<int>(lps_field_get(data, LPS_CREDIT_CFG_CAP_MASK, LPS_CREDIT_CFG_CAP_SHIFT));
+    return true;
+  }
+  if (address < LPS_PORT_BASE) return false;
+  const uint32_t port = (address - LPS_PORT_BASE) / LPS_PORT_STRIDE;
+  const uint32_t reg = (address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
+  if (port >= static_cast<uint32_t>(kPorts)) return false;
+  if (reg == LPS_PORT_CTRL) {
+    cfg.port_enable[port] = data & LPS_PORT_CTRL_ENABLE_MASK;
+    cfg.force_down[port] = data & LPS_PORT_CTRL_FORCE_DOWN_MASK;
+    return true;
+  }
+  if (reg == LPS_QUANTUM) {
+    for (int c = 1; c < kClasses; ++c)
+      cfg.quantum[port][c] = static_cast<int>(lps_field_get(data, LPS_QUANTUM_CLASS_MASK(c), LPS_QUANTUM_CLASS_SHIFT(c)));
+    return true;
+  }
+  return false;
 }
 
 bool Bench::wait_links_up(long limit) {
@@ -374,7 +501,7 @@ bool Bench::wait_links_up(long limit) {
   text << "ports not up after " << limit << " slots:";
   int listed = 0;
   for (int p = 0; p < kPorts; ++p)
-    if (up_slot_[p] < 0 && listed++ < 16) text << ' ' << p;
+    if (up_slot_[p] < 0 && !spec_.down.contains(p) && listed++ < 16) text << ' ' << p;
   if (listed > 16) text << " and " << listed - 16 << " more";
   fail("bringup", text.str());
   return false;
@@ -453,6 +580,7 @@ void Bench::slot_work() {
   if (!core_in_reset_) {
     if (spec_.check("compare")) compare_outputs();
     observe_grants();
+    if (deferred_.active && dut_slot_ >= deferred_.resolve_at) resolve_control();
   }
 
   // new cells
@@ -486,10 +614,22 @@ void Bench::slot_work() {
 
     std::vector<Cell> dispatched;
     const uint64_t word = cards_[p].step(delivery, egress_[p].report(), dispatched);
+    track_card(p, word, dispatched);
+    if (spec_.window > 0 && tslot >= spec_.warmup && tslot < spec_.warmup + spec_.window)
+      for (const Cell& cell : dispatched) stats_.carried_in_window += cell.null ? 0 : 1;
     std::vector<Cell> arrived = data_lines_[p].transfer(std::move(dispatched));
     arriving.insert(arriving.end(), arrived.begin(), arrived.end());
 
     const LinkWord sampled = ingress_links_[p].transfer({true, word, epoch_}, tslot);
+
+    // A bad grant word shows at the block one ingress delay later.
+    const long grant_faults = grant_links_[p].faults_applied();
+    const long ingress_faults = ingress_links_[p].faults_applied();
+    if (grant_faults != faults_seen_[2 * p])
+      last_bad_[p] = std::max(last_bad_[p], dut_slot_ + ingress_delay_[p]);
+    if (ingress_faults != faults_seen_[2 * p + 1]) last_bad_[p] = std::max(last_bad_[p], dut_slot_);
+    faults_seen_[2 * p] = grant_faults;
+    faults_seen_[2 * p + 1] = ingress_faults;
     if (sampled.valid) rx_valid_ |= uint64_t{1} << p;
     rx_word_[p] = sampled.word;
     if (!core_in_reset_) observe_sampled(p, sampled);
@@ -537,6 +677,11 @@ void Bench::mismatch(int port, const std::string& what, uint64_t expected, uint6
 void Bench::compare_outputs() {
   if (dut_slot_ > 0 && !top_->slot_start) fail("compare", "slot_start low in phase 0");
   if (dut_slot_ > 0 && !model_) return;
+  if (deferred_.active) {
+    deferred_.seen.push_back(current_record());
+    return;
+  }
+  if (!live_.empty() && compare_live()) return;
 
   for (int p = 0; p < kPorts && !stop_; ++p) {
     const bool seen = (tx_valid_ >> p) & 1;
@@ -565,8 +710,17 @@ void Bench::step_model() {
     words[p] = rx_word_[p];
   }
 
+  history_valid_.push_back(valid);
+  history_word_.push_back(words);
+
   try {
+    for (Candidate& candidate : live_) {
+      candidate.model->step(valid, words);
+      candidate.expected = model_record(*candidate.model);
+    }
     model_->step(valid, words);
+    rtt_applied_ = model_->rtt_applied();
+    track_commits();
     for (int p = 0; p < kPorts; ++p) {
       expected_.tx_valid[p] = model_->tx_valid(p);
       expected_.tx_word[p] = expected_.tx_valid[p] ? model_->tx_word(p) : 0;
@@ -654,8 +808,10 @@ void Bench::observe_grants() {
         const uint64_t bit = uint64_t{1} << grant.out_port;
         if (spec_.check("onetoone") && (used & bit)) fail("onetoone", where() + " repeats the output");
         used |= bit;
-        if (!image_ring_.empty() && model_ &&
-            image_ring_[matching % kRing][voq_index(p, grant.out_port, grant.tclass)] == 0)
+        const int voq = voq_index(p, grant.out_port, grant.tclass);
+        if (!image_ring_.empty() && model_ && deferred_.active && matching >= deferred_.first)
+          deferred_.image_checks.push_back({matching, voq, where()});
+        else if (!image_ring_.empty() && model_ && image_ring_[matching % kRing][voq] == 0)
           fail("image", where() + " exceeds the image count");
         const long window_slot = traffic_slot_of(matching);
         if (spec_.window > 0 && window_slot >= spec_.warmup && window_slot < spec_.warmup + spec_.window)
@@ -664,9 +820,18 @@ void Bench::observe_grants() {
 
       for (size_t t = 0; t < spec_.targets.size(); ++t) {
         const TargetSpec& target = spec_.targets[t];
-        if (target.kind != TargetSpec::kServed || target.port != p || target.out_port != grant.out_port ||
-            target.tclass != grant.tclass || tslot < 0)
+        if (target.port != p || target.out_port != grant.out_port || target.tclass != grant.tclass ||
+            tslot < 0)
           continue;
+        if (target.kind == TargetSpec::kStreak) {
+          if (stats_.streak_first[t] < 0) stats_.streak_first[t] = matching;
+          stats_.streak_last[t] = matching;
+          ++stats_.streak_count[t];
+        }
+        if ((target.kind == TargetSpec::kFirst || target.kind == TargetSpec::kSnapshot) &&
+            stats_.first_grant[t] < 0)
+          stats_.first_grant[t] = matching;
+        if (target.kind != TargetSpec::kServed) continue;
         const long since =
             stats_.served_last[t] < 0 ? stats_.served_arrival[t] : stats_.served_last[t];
         stats_.served_wait[t] = std::max(stats_.served_wait[t], matching - since);
@@ -698,8 +863,22 @@ void Bench::observe_sampled(int port, const LinkWord& sampled) {
   if (word.marker_echo && marker_slot_[port] >= 0 && word.seq == marker_seq_[port] &&
       up_slot_[port] < 0) {
     up_slot_[port] = dut_slot_;
-    if (std::all_of(up_slot_.begin(), up_slot_.end(), [](long slot) { return slot >= 0; }))
-      all_up_slot_ = dut_slot_;
+    bool all_up = true;
+    for (int p = 0; p < kPorts; ++p) all_up &= up_slot_[p] >= 0 || spec_.down.contains(p);
+    if (all_up) all_up_slot_ = dut_slot_;
+  }
+
+  for (size_t t = 0; t < spec_.targets.size(); ++t) {
+    const TargetSpec& target = spec_.targets[t];
+    if (target.port != port || stats_.reference_slot[t] >= 0 || traffic_slot() < 0) continue;
+    if (target.kind == TargetSpec::kFirst) {
+      for (int a = 0; a < word.arr_count && a < 2; ++a)
+        if (word.arr[a].out_port == target.out_port && word.arr[a].tclass == target.tclass)
+          stats_.reference_slot[t] = dut_slot_;
+    } else if (target.kind == TargetSpec::kSnapshot) {
+      if (word.seq == target.out_port * kClasses + target.tclass && word.snap_count > 0)
+        stats_.reference_slot[t] = dut_slot_;
+    }
   }
 
   for (size_t t = 0; t < spec_.targets.size(); ++t) {
@@ -715,6 +894,383 @@ void Bench::observe_sampled(int port, const LinkWord& sampled) {
     if (spec_.probes[k] != port) continue;
     for (int a = 0; a < word.arr_count && a < 2; ++a)
       stats_.probe_arrivals[k][word.arr[a].out_port * kClasses + word.arr[a].tclass].push_back(dut_slot_);
+  }
+}
+
+// =============================================================================
+// Case events during traffic
+// =============================================================================
+
+void Bench::run_until(long tslot) {
+  while (traffic_slot() < tslot && !stop_) {
+    if (spec_.check("imgport")) probe_image();
+    else advance();
+  }
+}
+
+void Bench::run_traffic() {
+  struct Event {
+    long at;
+    const ResetSpec* reset;
+    const AccessSpec* access;
+  };
+  std::vector<Event> events;
+  for (const ResetSpec& reset : spec_.resets) events.push_back({reset.at, &reset, nullptr});
+  for (const AccessSpec& access : spec_.accesses)
+    if (access.at >= 0) events.push_back({access.at, nullptr, &access});
+  std::stable_sort(events.begin(), events.end(),
+                   [](const Event& a, const Event& b) { return a.at < b.at; });
+
+  for (const Event& event : events) {
+    run_until(event.at);
+    if (stop_) return;
+    if (event.access) {
+      case_access(*event.access);
+    } else if (event.reset->domain == ResetSpec::kApb) {
+      figure("APB reset at traffic slot", std::to_string(traffic_slot()));
+      reset_apb();
+    } else {
+      figure("core reset at traffic slot", std::to_string(traffic_slot()));
+      reset_core();
+      configure();
+      if (wait_links_up(kBringUpLimit)) figure("links up again at slot", std::to_string(all_up_slot_));
+    }
+  }
+  run_until(spec_.slots - 1);
+}
+
+void Bench::case_access(const AccessSpec& access) {
+  std::ostringstream where;
+  where << (access.write ? "write " : "read ") << hex32(access.address) << " at traffic slot "
+        << traffic_slot() << " (slot " << dut_slot_ << ")";
+
+  lps::ModelConfig cfg = model_cfg_;
+  const bool control = access.write && model_register(access.address, access.data, cfg) && model_;
+  if (control) {
+    deferred_ = Deferred{};
+    deferred_.active = true;
+    deferred_.first = dut_slot_;
+    deferred_.resolve_at = std::numeric_limits<long>::max();
+    deferred_.cfg = cfg;
+  }
+
+  const ApbResult result = transfer(access.write, access.address, access.data);
+  if (result.timeout) fail("register", where.str() + " timed out");
+  if (!result.timeout && result.error != access.error)
+    fail("register", where.str() + (access.error ? " completed without pslverr" : " got pslverr"));
+  if (!access.write && !result.error && (result.rdata & access.mask) != (access.data & access.mask))
+    fail("register", where.str() + " returned " + hex32(result.rdata) + " expected " + hex32(access.data) +
+                         " under mask " + hex32(access.mask));
+  figure(where.str(), (result.error ? "pslverr" : "done") +
+                          (access.write ? std::string() : std::string(", data ") + hex32(result.rdata)));
+
+  if (control) {
+    deferred_.apply = !result.error && !result.timeout;
+    if (deferred_.apply) model_cfg_ = cfg;
+    deferred_.last = dut_slot_ + 1;
+    deferred_.resolve_at = dut_slot_ + 3;
+    // Give the write time to show its slot of effect before the next one,
+    // because a cancelled grant shows only in the crossbar configuration
+    // L + R slots after its matching.
+    while (deferred_.active && !stop_) advance();
+    const long until = bench_slot_ + kLatency + rtt_applied_ + 4;
+    while (!live_.empty() && bench_slot_ < until && !stop_) advance();
+  }
+}
+
+// =============================================================================
+// Control writes whose slot of effect is free
+// =============================================================================
+
+// The model is run again from core reset with the write applied at each
+// slot the APB access spans. The DUT must match one of these runs.
+std::unique_ptr<lps::Model> Bench::replay(const std::vector<ControlChange>& changes, long from,
+                                          std::vector<SlotRecord>* outputs, bool fill_images) {
+  auto model = std::make_unique<lps::Model>(initial_cfg_);
+  size_t next = 0;
+  for (size_t k = 0; k < history_valid_.size(); ++k) {
+    const long slot = static_cast<long>(k);
+    while (next < changes.size() && changes[next].slot <= slot) model->set_config(changes[next++].cfg);
+    model->step(history_valid_[k], history_word_[k]);
+    if (slot < from) continue;
+
+    if (outputs) outputs->push_back(model_record(*model));
+    if (fill_images && !image_ring_.empty()) {
+      std::vector<uint16_t>& image = image_ring_[slot % kRing];
+      for (int i = 0; i < kPorts; ++i)
+        for (int o = 0; o < kPorts; ++o)
+          for (int c = 0; c < kClasses; ++c)
+            image[voq_index(i, o, c)] = static_cast<uint16_t>(model->image(i, o, c));
+      for (const lps::Model::Grant& grant : model->last_commits())
+        ++image[voq_index(grant.in_port, grant.out_port, grant.tclass)];
+    }
+  }
+  while (next < changes.size()) model->set_config(changes[next++].cfg);
+  return model;
+}
+
+std::string Bench::record_difference(const SlotRecord& expected, const SlotRecord& seen, long slot) const {
+  std::ostringstream text;
+  for (int p = 0; p < kPorts; ++p) {
+    const bool want = (expected.tx_valid >> p) & 1;
+    const bool got = (seen.tx_valid >> p) & 1;
+    if (want != got || (want && expected.tx_word[p] != seen.tx_word[p])) {
+      text << "slot " << slot << " port " << p << " tx_word expected "
+           << (want ? hex(expected.tx_word[p]) : "none") << " seen " << (got ? hex(seen.tx_word[p]) : "none");
+      return text.str();
+    }
+  }
+  for (int e = 0; e < kEngines; ++e)
+    for (int o = 0; o < kPorts; ++o) {
+      const XbarEntry& want = expected.xbar[e][o];
+      const XbarEntry& got = seen.xbar[e][o];
+      if (want.valid != got.valid || (want.valid && want.in_port != got.in_port)) {
+        text << "slot " << slot << " xbar_cfg[" << e << "][" << o << "] expected "
+             << (want.valid ? std::to_string(want.in_port) : "invalid") << " seen "
+             << (got.valid ? std::to_string(got.in_port) : "invalid");
+        return text.str();
+      }
+    }
+  return {};
+}
+
+void Bench::resolve_control() {
+  deferred_.active = false;
+  std::vector<long> slots;
+  if (deferred_.apply)
+    for (long slot = deferred_.last; slot >= deferred_.first; --slot) slots.push_back(slot);
+  else
+    slots.push_back(-1);
+
+  // every run still consistent with the outputs is a base for the new write
+  std::vector<std::vector<ControlChange>> bases{changes_};
+  for (const Candidate& candidate : live_) bases.push_back(candidate.changes);
+
+  std::vector<Candidate> matching;
+  Candidate fallback;
+  std::string first_difference;
+  try {
+    for (size_t run = 0; run < bases.size() * slots.size() && matching.size() < kLiveRuns; ++run) {
+      const long slot = slots[run % slots.size()];
+      Candidate candidate;
+      candidate.slot = slot;
+      candidate.changes = bases[run / slots.size()];
+      if (slot >= 0) candidate.changes.push_back({slot, deferred_.cfg});
+      std::stable_sort(candidate.changes.begin(), candidate.changes.end(),
+                       [](const ControlChange& a, const ControlChange& b) { return a.slot < b.slot; });
+      std::vector<SlotRecord> outputs;
+      candidate.model = replay(candidate.changes, deferred_.first, &outputs, false);
+      candidate.expected = outputs.empty() ? SlotRecord{} : outputs.back();
+      std::string difference;
+      for (size_t k = 0; k < deferred_.seen.size() && difference.empty(); ++k)
+        difference = k < outputs.size() ? record_difference(outputs[k], deferred_.seen[k],
+                                                            deferred_.first + 1 + static_cast<long>(k))
+                                        : "no model output";
+      if (difference.empty()) {
+        matching.push_back(std::move(candidate));
+      } else if (!fallback.model) {
+        fallback = std::move(candidate);
+        first_difference = difference;
+      }
+    }
+    if (matching.empty()) {
+      ++mismatches_;
+      fail("compare", first_difference + " (no slot of effect of the write matches)");
+      matching.push_back(std::move(fallback));
+    }
+  } catch (const std::exception& error) {
+    fail("compare", std::string("reference model stopped in a replay: ") + error.what());
+    model_.reset();
+    model_failed_ = true;
+    return;
+  }
+
+  adopted_slot_ = matching.front().slot;
+  changes_ = matching.front().changes;
+  model_ = std::move(matching.front().model);
+  live_.clear();
+  for (size_t k = 1; k < matching.size(); ++k) live_.push_back(std::move(matching[k]));
+  replay(changes_, deferred_.first, nullptr, true);
+
+  for (const Deferred::ImageCheck& check : deferred_.image_checks)
+    if (image_ring_[check.matching % kRing][check.voq] == 0) fail("image", check.where + " exceeds the image count");
+  deferred_.image_checks.clear();
+  deferred_.seen.clear();
+  if (live_.empty() && adopted_slot_ >= 0)
+    figure("control write took effect", "before the step of slot " + std::to_string(adopted_slot_));
+}
+
+// Drops the runs that the outputs of this slot contradict. Returns true when
+// the slot was fully compared here.
+bool Bench::compare_live() {
+  const SlotRecord seen = current_record();
+  const SlotRecord adopted = expected_record();
+  const std::string adopted_difference = record_difference(adopted, seen, dut_slot_);
+  live_.erase(std::remove_if(live_.begin(), live_.end(),
+                             [&](const Candidate& candidate) {
+                               return !record_difference(candidate.expected, seen, dut_slot_).empty();
+                             }),
+              live_.end());
+  if (!adopted_difference.empty()) {
+    if (live_.empty()) return false;
+    adopted_slot_ = live_.front().slot;
+    changes_ = live_.front().changes;
+    model_ = std::move(live_.front().model);
+    live_.erase(live_.begin());
+    replay(changes_, std::max(0L, dut_slot_ - kRing + 1), nullptr, true);
+  }
+  if (live_.empty())
+    figure("control write took effect", "before the step of slot " + std::to_string(adopted_slot_));
+  return true;
+}
+
+Bench::SlotRecord Bench::current_record() const {
+  SlotRecord record{tx_valid_, tx_word_, xbar_};
+  return record;
+}
+
+Bench::SlotRecord Bench::expected_record() const {
+  SlotRecord record;
+  record.xbar = expected_.xbar;
+  for (int p = 0; p < kPorts; ++p)
+    if (expected_.tx_valid[p]) {
+      record.tx_valid |= uint64_t{1} << p;
+      record.tx_word[p] = expected_.tx_word[p];
+    }
+  return record;
+}
+
+Bench::SlotRecord Bench::model_record(const lps::Model& model) const {
+  SlotRecord record;
+  record.xbar = empty_xbar();
+  for (int p = 0; p < kPorts; ++p)
+    if (model.tx_valid(p)) {
+      record.tx_valid |= uint64_t{1} << p;
+      record.tx_word[p] = model.tx_word(p);
+    }
+  for (int e = 0; e < kEngines; ++e)
+    for (int o = 0; o < kPorts; ++o) {
+      const lps::Xbar entry = model.xbar(e, o);
+      record.xbar[e][o] = {entry.valid, entry.in_port};
+    }
+  return record;
+}
+
+// =============================================================================
+// Image read port
+// =============================================================================
+
+// Changes of true VOQ occupancy, delayed like the ingress word that reports
+// them, give the occupancy as the block has been told it.
+void Bench::track_card(int port, uint64_t word, const std::vector<Cell>& dispatched) {
+  std::vector<std::pair<int, int>> changes;
+  const IngressWord ingress = decode_ingress(word);
+  for (int a = 0; a < ingress.arr_count && a < 2; ++a)
+    changes.emplace_back(ingress.arr[a].out_port * kClasses + ingress.arr[a].tclass, 1);
+  for (const Cell& cell : dispatched)
+    if (!cell.null) changes.emplace_back(cell.out_port * kClasses + cell.tclass, -1);
+
+  for (const auto& [voq, change] : card_lines_[port].transfer(std::move(changes))) {
+    seen_occupancy_[port][voq] += change;
+    last_change_[port][voq] = dut_slot_;
+  }
+}
+
+// A grant of matching m is in flight until the ingress word sampled in slot
+// m + L + R, which carries its status and the VOQ it was taken from.
+void Bench::track_commits() {
+  while (!inflight_until_.empty() && std::get<0>(inflight_until_.front()) <= dut_slot_) {
+    const auto [slot, in_port, voq] = inflight_until_.front();
+    inflight_until_.pop_front();
+    --inflight_[in_port][voq];
+    last_change_[in_port][voq] = dut_slot_;
+  }
+  // links that left LINK_UP in this slot, and whether the slot before committed a grant
+  for (int p = 0; p < kPorts; ++p) {
+    const bool up = model_->link_state(p) == LPS_LINK_UP;
+    if (was_up_[p] && !up) {
+      ++downs_[p];
+      if (last_commit_[p] == dut_slot_ - 1) ++downs_after_commit_[p];
+    }
+    was_up_[p] = up;
+  }
+
+  for (const lps::Model::Grant& grant : model_->last_commits()) {
+    const int voq = grant.out_port * kClasses + grant.tclass;
+    last_commit_[grant.in_port] = dut_slot_;
+    ++inflight_[grant.in_port][voq];
+    last_change_[grant.in_port][voq] = dut_slot_;
+    inflight_until_.emplace_back(dut_slot_ + kLatency + rtt_applied_, grant.in_port, voq);
+  }
+  for (int p = 0; p < kPorts; ++p)
+    if (model_->link_state(p) != LPS_LINK_UP) last_bad_[p] = std::max(last_bad_[p], dut_slot_);
+}
+
+int Bench::true_image(int in_port, int voq) const {
+  return seen_occupancy_[in_port][voq] - inflight_[in_port][voq];
+}
+
+// One IMG_SEL write and IMG_DATA poll on an input whose last bad word is
+// old enough. Only a VOQ that saw no change from the slot before the write
+// to the end of the read is compared, because the read may land anywhere
+// in the slot.
+void Bench::probe_image() {
+  int in_port = -1;
+  for (int k = 0; k < kPorts && in_port < 0; ++k) {
+    const int p = (probe_input_ + k) % kPorts;
+    if (dut_slot_ - last_bad_[p] >= image_settle_ && up_slot_[p] >= 0) in_port = p;
+  }
+  if (in_port < 0 || !model_) {
+    run_slots(4);
+    return;
+  }
+  probe_input_ = (in_port + 1) % kPorts;
+
+  // From the cursor on, the first nonempty VOQ quiet for 16 slots, else the
+  // VOQ quiet for longest.
+  const int voqs = kPorts * kClasses;
+  int voq = -1;
+  int quietest = probe_cursor_[in_port];
+  for (int k = 0; k < voqs && voq < 0; ++k) {
+    const int candidate = (probe_cursor_[in_port] + k) % voqs;
+    if (last_change_[in_port][candidate] < last_change_[in_port][quietest]) quietest = candidate;
+    if (true_image(in_port, candidate) != 0 && last_change_[in_port][candidate] < dut_slot_ - 16)
+      voq = candidate;
+  }
+  if (voq < 0) voq = quietest;
+  probe_cursor_[in_port] = (voq + 1) % voqs;
+
+  const long start = dut_slot_;
+  reg_write(LPS_IMG_SEL, static_cast<uint32_t>(in_port) << LPS_IMG_SEL_INPUT_SHIFT |
+                             static_cast<uint32_t>(voq) << LPS_IMG_SEL_VOQ_SHIFT);
+  uint32_t data = 0;
+  for (int poll = 0; poll < 8 && !stop_; ++poll) {
+    data = reg_read(LPS_IMG_DATA);
+    if (data & LPS_IMG_DATA_VALID_MASK) break;
+  }
+  ++image_reads_;
+  if (!(data & LPS_IMG_DATA_VALID_MASK)) {
+    fail("imgport", "IMG_DATA not valid after 8 reads at slot " + std::to_string(dut_slot_));
+    return;
+  }
+  if (last_change_[in_port][voq] >= start - 1 || dut_slot_ - last_bad_[in_port] < image_settle_) {
+    ++image_busy_;
+    return;
+  }
+
+  ++image_compared_;
+  const int want = true_image(in_port, voq);
+  if (want != 0) ++image_nonzero_;
+  const int seen = static_cast<int>(lps_field_get(data, LPS_IMG_DATA_I_MASK, LPS_IMG_DATA_I_SHIFT));
+  if (model_->image(in_port, voq / kClasses, voq % kClasses) != want) ++image_model_wrong_;
+  if (seen != std::clamp(want, 0, kSnapMax)) {
+    ++image_wrong_;
+    std::ostringstream text;
+    text << "slot " << dut_slot_ << " input " << in_port << " VOQ (" << voq / kClasses << ","
+         << voq % kClasses << ") IMG_DATA I " << seen << " expected " << want
+         << " (occupancy " << seen_occupancy_[in_port][voq] << ", in flight " << inflight_[in_port][voq]
+         << "), last bad word at slot " << last_bad_[in_port];
+    fail("imgport", text.str());
   }
 }
 
@@ -758,15 +1314,23 @@ void Bench::check_status_registers() {
     const int delay =
         static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_DELAY_MASK, LPS_PORT_STATUS_DELAY_SHIFT));
     const int want_rtt = grant_delay_[p] + ingress_delay_[p];
-    if (state != LPS_LINK_UP || rtt != want_rtt || delay != kRtt - want_rtt) {
+    if (spec_.down.contains(p)) {
+      if (state == LPS_LINK_UP) {
+        fail("status", "port " + std::to_string(p) + " is up with r " + std::to_string(rtt) +
+                           " above R " + std::to_string(rtt_applied_));
+        ++wrong;
+      }
+      continue;
+    }
+    if (state != LPS_LINK_UP || rtt != want_rtt || delay != rtt_applied_ - want_rtt) {
       std::ostringstream text;
       text << "port " << p << " PORT_STATUS state " << state << " r " << rtt << " delay " << delay
-           << " expected state 3 r " << want_rtt << " delay " << kRtt - want_rtt;
+           << " expected state 3 r " << want_rtt << " delay " << rtt_applied_ - want_rtt;
       fail("status", text.str());
       ++wrong;
     }
     if (model_ && (model_->link_state(p) != LPS_LINK_UP || model_->rtt(p) != want_rtt ||
-                   model_->delay(p) != kRtt - want_rtt))
+                   model_->delay(p) != rtt_applied_ - want_rtt))
       fail("status", "model port " + std::to_string(p) + " state " +
                          std::to_string(model_->link_state(p)) + " r " + std::to_string(model_->rtt(p)));
 
@@ -778,6 +1342,63 @@ void Bench::check_status_registers() {
     }
   }
   figure("status registers", wrong == 0 ? "as configured" : std::to_string(wrong) + " ports wrong");
+}
+
+// Register reads span several slots, so a value is accepted when it equals
+// the model at the start or at the end of the access.
+void Bench::check_ports() {
+  int wrong = 0;
+  for (int p = 0; p < kPorts && !stop_ && model_; ++p) {
+    const int state_before = model_->link_state(p);
+    const uint32_t status = reg_read(LPS_PORT_REG(p, LPS_PORT_STATUS));
+    if (!model_) break;
+    const int state_after = model_->link_state(p);
+    const int state = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_STATE_MASK, LPS_PORT_STATUS_STATE_SHIFT));
+    const int rtt = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_RTT_MASK, LPS_PORT_STATUS_RTT_SHIFT));
+    const int delay = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_DELAY_MASK, LPS_PORT_STATUS_DELAY_SHIFT));
+    bool right = state == state_before || state == state_after;
+    if (state == LPS_LINK_UP && state_after == LPS_LINK_UP)
+      right &= rtt == model_->rtt(p) && delay == model_->delay(p);
+    if (!right) {
+      std::ostringstream text;
+      text << "port " << p << " PORT_STATUS state " << state << " r " << rtt << " delay " << delay
+           << ", model state " << state_before << " then " << state_after << " r " << model_->rtt(p)
+           << " delay " << model_->delay(p);
+      fail("ports", text.str());
+      ++wrong;
+    }
+  }
+  figure("port states at the end", wrong == 0 ? "as the model" : std::to_string(wrong) + " ports wrong");
+}
+
+void Bench::check_counters() {
+  static const char* const kNames[] = {"CRC", "RANGE", "SEQ", "LINK_DOWN", "MISSED", "AMBIGUOUS", "FORCED_DOWN", "RTT_ERR"};
+  std::array<long, lps::EVENT_COUNT> totals{};
+  int wrong = 0;
+  for (int p = 0; p < kPorts && !stop_ && model_; ++p)
+    for (int event = 0; event < lps::EVENT_COUNT && model_; ++event) {
+      const auto kind = static_cast<lps::Event>(event);
+      const int before = model_->counter(p, kind);
+      const uint32_t value = reg_read(LPS_PORT_REG(p, LPS_CNT_CRC + 4u * static_cast<uint32_t>(event)));
+      if (!model_) break;
+      const int after = model_->counter(p, kind);
+      totals[event] += value;
+      if (static_cast<int>(value) < before || static_cast<int>(value) > after) {
+        ++wrong;
+        fail("counters", "port " + std::to_string(p) + " CNT " + kNames[event] + " " + std::to_string(value) +
+                             ", model " + std::to_string(before) + " to " + std::to_string(after));
+      }
+    }
+  std::ostringstream text;
+  for (int event = 0; event < lps::EVENT_COUNT; ++event)
+    if (totals[event] != 0) text << kNames[event] << ' ' << totals[event] << ' ';
+  figure("event counters", wrong == 0 ? text.str() + "as the model" : std::to_string(wrong) + " wrong");
+}
+
+double Bench::carried_ratio() const {
+  return stats_.offered_in_window == 0 ? 0.0
+                                       : static_cast<double>(stats_.carried_in_window) /
+                                             static_cast<double>(stats_.offered_in_window);
 }
 
 void Bench::finish_checks() {
@@ -803,9 +1424,23 @@ void Bench::finish_checks() {
     if (!faults && !had_core_reset_ && crossbar_.null_cells() != 0)
       fail("cells", std::to_string(crossbar_.null_cells()) + " null cells without link faults");
   }
-  if (spec_.check("xbar") && !faults && !had_core_reset_ && crossbar_.unused_configs() != 0)
+  const bool downs = std::any_of(spec_.accesses.begin(), spec_.accesses.end(),
+                                 [](const AccessSpec& access) { return access.at >= 0 && access.write; });
+  if (spec_.check("xbar") && !faults && !had_core_reset_ && !downs && crossbar_.unused_configs() != 0)
     fail("xbar", std::to_string(crossbar_.unused_configs()) + " configurations without a cell");
   if (spec_.check("image") && !model_) fail("image", "no reference image to check against");
+
+  if (spec_.check("imgport")) {
+    std::ostringstream text;
+    text << image_compared_ << " compared (" << image_nonzero_ << " nonzero), " << image_wrong_ << " wrong, " << image_busy_
+         << " skipped as busy, of " << image_reads_ << " reads";
+    figure("image port", text.str());
+    figure("model image off the true count", std::to_string(image_model_wrong_) + " of the compared");
+    if (image_compared_ == 0) fail("imgport", "no image read could be compared");
+    if (image_model_wrong_ != 0)
+      fail("imgport", "the model image differs from occupancy minus grants in flight in " +
+                          std::to_string(image_model_wrong_) + " reads");
+  }
 }
 
 void Bench::report_targets() {
@@ -866,6 +1501,67 @@ void Bench::report_targets() {
           fail("target", std::string("share differs from the model: ") + text);
         break;
       }
+      case TargetSpec::kErrorFree: {
+        const double ratio = carried_ratio();
+        if (error_free_ratio_ < 0.0) {
+          fail("target", "no error-free reference run");
+          break;
+        }
+        const double points = 100.0 * (error_free_ratio_ - ratio);
+        std::snprintf(text, sizeof text, "%.4f with errors, %.4f without, %.2f points lower, limit %.2f",
+                      ratio, error_free_ratio_, points, target.value);
+        figure("carried/offered", text);
+        if (points > target.value) fail("target", std::string("throughput with errors ") + text);
+        break;
+      }
+      case TargetSpec::kImage:
+        std::snprintf(text, sizeof text, "%ld reads %ld or more slots after the last bad word, %ld wrong",
+                      image_compared_, target.within, image_wrong_);
+        figure("image exact", text);
+        break;
+      case TargetSpec::kStreak: {
+        const long count = stats_.streak_count[t];
+        const long span = count == 0 ? 0 : stats_.streak_last[t] - stats_.streak_first[t] + 1;
+        std::snprintf(text, sizeof text, "%ld grants in matchings %ld to %ld, target %ld in a row", count,
+                      stats_.streak_first[t], stats_.streak_last[t], target.within);
+        figure("VOQ (" + std::to_string(target.port) + "," + std::to_string(target.out_port) + ") class " +
+                   std::to_string(target.tclass),
+               text);
+        if (count != target.within || span != count) fail("target", std::string("streak ") + text);
+        break;
+      }
+      case TargetSpec::kDownGrant:
+        std::snprintf(text, sizeof text, "%ld link downs, %ld with a grant committed in the slot before",
+                      downs_[target.port], downs_after_commit_[target.port]);
+        figure("port " + std::to_string(target.port), text);
+        if (downs_after_commit_[target.port] == 0) fail("target", "link down " + std::string(text));
+        break;
+      case TargetSpec::kCounted: {
+        if (stop_) break;
+        const uint32_t value = reg_read(LPS_PORT_REG(target.port, static_cast<uint32_t>(target.out_port)));
+        std::snprintf(text, sizeof text, "%u, at least %ld", value, target.within);
+        figure("port " + std::to_string(target.port) + " counter at " + hex32(static_cast<uint32_t>(target.out_port)), text);
+        if (static_cast<long>(value) < target.within) fail("target", std::string("counter ") + text);
+        break;
+      }
+      case TargetSpec::kNulls:
+        std::snprintf(text, sizeof text, "%ld null cells, at most %ld", crossbar_.null_cells(), target.within);
+        figure("phantom grants", text);
+        if (crossbar_.null_cells() > target.within) fail("target", text);
+        break;
+      case TargetSpec::kFirst:
+      case TargetSpec::kSnapshot: {
+        const char* reference = target.kind == TargetSpec::kFirst ? "arrival" : "snapshot";
+        const long gap = stats_.first_grant[t] - stats_.reference_slot[t];
+        std::snprintf(text, sizeof text, "%s sampled in slot %ld, first grant in matching %ld, %ld slots, target %ld",
+                      reference, stats_.reference_slot[t], stats_.first_grant[t], gap, target.within);
+        figure("VOQ (" + std::to_string(target.port) + "," + std::to_string(target.out_port) + ") class " +
+                   std::to_string(target.tclass),
+               text);
+        if (stats_.reference_slot[t] < 0 || stats_.first_grant[t] < 0 || gap != target.within)
+          fail("target", std::string(reference) + " to grant " + text);
+        break;
+      }
       case TargetSpec::kEgress: {
         int peak = 0;
         long xoff_slots = 0;
@@ -903,15 +1599,7 @@ bool Bench::run() {
 
     run_slots(8);
     traffic_start_ = bench_slot_ + 1;
-
-    if (spec_.core_reset_at >= 0 && !stop_) {
-      run_slots(spec_.core_reset_at);
-      reset_core();
-      figure("core reset at traffic slot", std::to_string(spec_.core_reset_at));
-      configure();
-      if (wait_links_up(kBringUpLimit)) figure("links up again at slot", std::to_string(all_up_slot_));
-    }
-    run_slots(spec_.slots - traffic_slot() - 1);
+    run_traffic();
 
     if (spec_.drain > 0) {
       const long until = bench_slot_ + spec_.drain;
@@ -920,6 +1608,8 @@ bool Bench::run() {
     }
   }
 
+  if (spec_.check("ports") && !stop_) check_ports();
+  if (spec_.check("counters") && !stop_) check_counters();
   finish_checks();
   report_targets();
   const bool pass = errors_ == 0;

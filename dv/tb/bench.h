@@ -31,11 +31,16 @@ class Bench {
 
   bool run();
 
+  // cells carried over cells offered in the measurement window
+  double carried_ratio() const;
+  void set_error_free_ratio(double ratio) { error_free_ratio_ = ratio; }
+
  private:
   static constexpr int kLatency = 2;      // internal latency L
-  static constexpr int kRtt = 64;         // R after reset
+  static constexpr int kRtt = 64;         // R after reset, and the largest r
   static constexpr int kRing = 128;
   static constexpr int kErrorLimit = 5;
+  static constexpr size_t kLiveRuns = 64;     // model runs kept for writes not yet told apart
 
   // ---------------------------------------------------------------------------
   // Clocks, resets and registers
@@ -53,7 +58,43 @@ class Bench {
   uint32_t reg_read(uint32_t address);
   void reg_write(uint32_t address, uint32_t data);
   bool reg_access(bool write, uint32_t address, uint32_t data, uint32_t& rdata);
+  ApbResult transfer(bool write, uint32_t address, uint32_t data);
 
+  // ---------------------------------------------------------------------------
+  // Case events during traffic
+  // ---------------------------------------------------------------------------
+  void run_traffic();
+  void run_until(long tslot);
+  void case_access(const AccessSpec& access);
+  bool model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg) const;
+  void reset_apb();
+  void prime_access(uint32_t expected_ctrl, long after_rises, const std::string& which);
+  void finish_primed_access();
+
+  // ---------------------------------------------------------------------------
+  // Control writes whose slot of effect is free
+  // ---------------------------------------------------------------------------
+  struct ControlChange {
+    long slot;                    // applied before the model step of this slot
+    lps::ModelConfig cfg;
+  };
+  struct SlotRecord {
+    uint64_t tx_valid = 0;
+    std::array<uint64_t, kPorts> tx_word{};
+    XbarConfig xbar;
+  };
+  std::unique_ptr<lps::Model> replay(const std::vector<ControlChange>& changes, long from,
+                                     std::vector<SlotRecord>* outputs, bool fill_images);
+  void resolve_control();
+  std::string record_difference(const SlotRecord& expected, const SlotRecord& seen, long slot) const;
+
+  // ---------------------------------------------------------------------------
+  // Image read port
+  // ---------------------------------------------------------------------------
+  void track_card(int port, uint64_t word, const std::vector<Cell>& dispatched);
+  void track_commits();
+  void probe_image();
+  int true_image(int in_port, int voq) const;
   // ---------------------------------------------------------------------------
   // Slot work
   // ---------------------------------------------------------------------------
@@ -68,7 +109,7 @@ class Bench {
 
   long traffic_slot() const;
   long traffic_slot_of(long dut_slot) const;
-  int delay_of(int port) const { return kRtt - grant_delay_[port] - ingress_delay_[port]; }
+  int delay_of(int port) const { return rtt_applied_ - grant_delay_[port] - ingress_delay_[port]; }
 
   // ---------------------------------------------------------------------------
   // Results
@@ -77,6 +118,8 @@ class Bench {
   void mismatch(int port, const std::string& what, uint64_t expected, uint64_t seen);
   bool drained() const;
   void check_status_registers();
+  void check_ports();
+  void check_counters();
   void finish_checks();
   void report_targets();
   void figure(const std::string& label, const std::string& value);
@@ -98,6 +141,11 @@ class Bench {
   bool release_pending_ = false;
   bool apb_in_reset_ = true;
   bool apb_release_pending_ = false;
+  long pclk_rises_ = 0;
+  bool prime_ = false;
+  long prime_after_rises_ = 0;
+  uint32_t prime_expected_ = 0;
+  std::string prime_name_;
 
   // slots
   long bench_slot_ = -1;
@@ -112,6 +160,37 @@ class Bench {
   lps::ModelConfig model_cfg_;
   std::vector<std::array<int, kClasses>> quantum_;
   std::vector<bool> quantum_written_;
+  int rtt_applied_ = kRtt;
+  lps::ModelConfig initial_cfg_;
+  std::vector<ControlChange> changes_;
+  std::vector<std::vector<bool>> history_valid_;      // [slot][port] since core reset
+  std::vector<std::vector<uint64_t>> history_word_;
+  struct Deferred {
+    bool active = false;
+    bool apply = false;
+    long first = 0;
+    long last = 0;
+    long resolve_at = 0;
+    lps::ModelConfig cfg;
+    std::vector<SlotRecord> seen;                     // slots first + 1 on
+    struct ImageCheck { long matching; int voq; std::string where; };
+    std::vector<ImageCheck> image_checks;
+  } deferred_;
+
+  // Runs of the model for slots of effect that the outputs have not told
+  // apart yet. The adopted run is model_.
+  struct Candidate {
+    long slot;
+    std::unique_ptr<lps::Model> model;
+    std::vector<ControlChange> changes;
+    SlotRecord expected;
+  };
+  std::vector<Candidate> live_;
+  long adopted_slot_ = -1;
+  SlotRecord current_record() const;
+  SlotRecord expected_record() const;
+  SlotRecord model_record(const lps::Model& model) const;
+  bool compare_live();
 
   // line side
   std::vector<int> grant_delay_;
@@ -132,6 +211,24 @@ class Bench {
   std::vector<uint32_t> xbar_raw_;
   std::array<uint64_t, kPorts> rx_word_{};
   uint64_t rx_valid_ = 0;
+
+  // image read port
+  std::vector<DelayLine<std::vector<std::pair<int, int>>>> card_lines_;  // (voq, change)
+  std::vector<std::vector<int>> seen_occupancy_;      // [input][voq] as sampled by the block
+  std::vector<std::vector<int>> inflight_;            // [input][voq] committed, not yet reported
+  std::deque<std::tuple<long, int, int>> inflight_until_;  // (slot, input, voq)
+  std::vector<std::vector<long>> last_change_;        // [input][voq]
+  std::vector<long> last_bad_;
+  std::vector<long> faults_seen_;
+  std::vector<int> probe_cursor_;
+  int probe_input_ = 0;
+  long image_reads_ = 0;
+  long image_compared_ = 0;
+  long image_nonzero_ = 0;
+  long image_busy_ = 0;
+  long image_wrong_ = 0;
+  long image_model_wrong_ = 0;
+  long image_settle_ = 256;
 
   // reference model
   std::unique_ptr<lps::Model> model_;
@@ -158,6 +255,7 @@ class Bench {
     long offered_in_window = 0;
     long granted_in_window = 0;
     long grants = 0;
+    long carried_in_window = 0;
     std::vector<uint8_t> seen;
     std::array<std::array<long, kClasses>, kPorts> share_dut{};
     std::array<std::array<long, kClasses>, kPorts> share_model{};
@@ -169,7 +267,17 @@ class Bench {
     std::vector<long> latency_min;
     std::vector<long> latency_max;
     std::vector<long> latency_count;
+    std::vector<long> reference_slot;              // first and snapshot targets
+    std::vector<long> first_grant;
+    std::vector<long> streak_first;
+    std::vector<long> streak_last;
+    std::vector<long> streak_count;
   } stats_;
+  double error_free_ratio_ = -1.0;
+  std::vector<bool> was_up_;
+  std::vector<long> last_commit_;
+  std::vector<long> downs_;
+  std::vector<long> downs_after_commit_;
 
   // verdict
   std::vector<std::string> checks_failed_;

@@ -3,7 +3,9 @@
 // =============================================================================
 #include "case_file.h"
 
+#include <algorithm>
 #include <fstream>
+#include <map>
 #include <sstream>
 #include <stdexcept>
 
@@ -13,8 +15,21 @@ namespace tb {
 
 namespace {
 
-const std::set<std::string> kCheckNames = {"compare", "onetoone", "image", "xbar",
-                                           "cells",   "status"};
+const std::set<std::string> kCheckNames = {"compare", "onetoone", "image",    "xbar",
+                                           "cells",   "status",   "imgport",  "ports",
+                                           "counters"};
+
+// register names accepted in case files, port registers as NAME.PORT
+const std::map<std::string, uint32_t> kRegisters = {
+    {"BUILD_ID", 0x0000},   {"CTRL", 0x0004},      {"LINK_CFG", 0x0008},
+    {"CREDIT_CFG", 0x000C}, {"IRQ_STATUS", 0x0010}, {"IRQ_ENABLE", 0x0014},
+    {"IMG_SEL", 0x0018},    {"IMG_DATA", 0x001C},  {"SLOT", 0x0020}};
+const std::map<std::string, uint32_t> kPortRegisters = {
+    {"PORT_CTRL", 0x00},    {"PORT_STATUS", 0x04}, {"QUANTUM", 0x08},
+    {"CREDIT", 0x0C},       {"CNT_CRC", 0x10},     {"CNT_RANGE", 0x14},
+    {"CNT_SEQ", 0x18},      {"CNT_LINKDOWN", 0x1C}, {"CNT_MISSED", 0x20},
+    {"CNT_AMBIG", 0x24},    {"CNT_FORCED", 0x28},  {"CNT_RTTERR", 0x2C},
+    {"CNT_CREDIT", 0x30}};
 
 struct LineReader {
   std::string where;
@@ -64,6 +79,22 @@ struct LineReader {
     const long value = integer();
     if (value < 0 || value >= kPorts) fail("port out of range");
     return static_cast<int>(value);
+  }
+
+  uint32_t address() {
+    const std::string text = word();
+    const size_t dot = text.find('.');
+    const std::string name = text.substr(0, dot);
+    if (dot == std::string::npos) {
+      const auto found = kRegisters.find(name);
+      if (found != kRegisters.end()) return found->second;
+      return static_cast<uint32_t>(to_integer(text));
+    }
+    const auto found = kPortRegisters.find(name);
+    if (found == kPortRegisters.end()) fail("unknown port register " + name);
+    const long port = to_integer(text.substr(dot + 1));
+    if (port < 0 || port >= kPorts) fail("port out of range");
+    return 0x1000u + 0x40u * static_cast<uint32_t>(port) + found->second;
   }
 
   int tclass() {
@@ -172,6 +203,34 @@ void parse_target(LineReader& line, CaseSpec& spec) {
     target.tolerance = line.real();
   } else if (kind == "egress") {
     target.kind = TargetSpec::kEgress;
+  } else if (kind == "errorfree") {
+    target.kind = TargetSpec::kErrorFree;
+    target.value = line.real();
+  } else if (kind == "image") {
+    target.kind = TargetSpec::kImage;
+    target.within = line.integer();
+  } else if (kind == "streak" || kind == "first" || kind == "snapshot") {
+    target.kind = kind == "streak"  ? TargetSpec::kStreak
+                  : kind == "first" ? TargetSpec::kFirst
+                                    : TargetSpec::kSnapshot;
+    target.port = line.port();
+    target.out_port = line.port();
+    target.tclass = line.tclass();
+    target.within = line.integer();
+  } else if (kind == "downgrant") {
+    target.kind = TargetSpec::kDownGrant;
+    target.port = line.port();
+  } else if (kind == "counted") {
+    target.kind = TargetSpec::kCounted;
+    target.port = line.port();
+    const std::string name = line.word();
+    const auto found = kPortRegisters.find("CNT_" + name);
+    if (found == kPortRegisters.end()) line.fail("unknown counter " + name);
+    target.out_port = static_cast<int>(found->second);
+    target.within = line.integer();
+  } else if (kind == "nulls") {
+    target.kind = TargetSpec::kNulls;
+    target.within = line.integer();
   } else {
     line.fail("unknown target " + kind);
   }
@@ -230,10 +289,14 @@ CaseSpec load_case(const std::string& path) {
       flow.out_port = line.port();
       flow.tclass = line.tclass();
       flow.load = line.real();
-      if (line.more()) {
-        if (line.word() != "cells") line.fail("expected cells");
-        flow.cells = line.integer();
+      while (line.more()) {
+        const std::string option = line.word();
+        if (option == "cells") flow.cells = line.integer();
+        else if (option == "at") flow.start = line.integer();
+        else if (option == "every") flow.period = line.integer();
+        else line.fail("unknown flow option " + option);
       }
+      if (flow.period < 1) line.fail("flow period below 1");
       spec.flows.push_back(flow);
     } else if (key == "probe") {
       while (line.more()) spec.probes.push_back(line.port());
@@ -260,8 +323,45 @@ CaseSpec load_case(const std::string& path) {
     } else if (key == "inject") {
       parse_inject(line, spec);
     } else if (key == "reset") {
-      if (line.word() != "core") line.fail("only a core reset is supported");
-      spec.core_reset_at = line.integer();
+      ResetSpec reset;
+      const std::string domain = line.word();
+      if (domain == "core") reset.domain = ResetSpec::kCore;
+      else if (domain == "apb") reset.domain = ResetSpec::kApb;
+      else line.fail("unknown reset " + domain);
+      reset.at = line.integer();
+      if (!spec.resets.empty() && reset.at <= spec.resets.back().at)
+        line.fail("resets must be in slot order");
+      spec.resets.push_back(reset);
+    } else if (key == "rtt") {
+      spec.rtt = static_cast<int>(line.integer());
+      if (spec.rtt < 1 || spec.rtt > 64) line.fail("R outside 1 to 64");
+    } else if (key == "down") {
+      spec.down = line.ports();
+    } else if (key == "config" || key == "write" || key == "read") {
+      AccessSpec access;
+      access.write = key != "read";
+      if (key != "config") access.at = line.integer();
+      access.address = line.address();
+      access.data = static_cast<uint32_t>(line.integer());
+      while (line.more()) {
+        const std::string option = line.word();
+        if (option == "error") access.error = true;
+        else if (option == "mask" && !access.write) access.mask = static_cast<uint32_t>(line.integer());
+        else line.fail("unknown access option " + option);
+      }
+      spec.accesses.push_back(access);
+    } else if (key == "force") {
+      const PortRange ports = line.ports();
+      const long at = line.integer();
+      const std::string state = line.word();
+      if (state != "on" && state != "off") line.fail("force takes on or off");
+      for (int p = ports.first; p <= ports.last; ++p) {
+        AccessSpec access;
+        access.at = at;
+        access.address = 0x1000u + 0x40u * static_cast<uint32_t>(p);
+        access.data = state == "on" ? 3u : 1u;
+        spec.accesses.push_back(access);
+      }
     } else if (key == "slots") {
       spec.slots = line.integer();
     } else if (key == "drain") {
@@ -285,6 +385,8 @@ CaseSpec load_case(const std::string& path) {
 
   if (spec.seed.empty()) throw std::runtime_error(path + ": no seed");
   if (spec.build.empty()) throw std::runtime_error(path + ": no build");
+  std::stable_sort(spec.accesses.begin(), spec.accesses.end(),
+                   [](const AccessSpec& a, const AccessSpec& b) { return a.at < b.at; });
   if (spec.check("cells") && spec.drain == 0)
     throw std::runtime_error(path + ": the cells check needs a drain");
   return spec;

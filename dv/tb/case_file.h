@@ -31,6 +31,8 @@ struct FlowSpec {
   int tclass = 0;
   double load = 1.0;
   long cells = 0;                 // per input, 0 for no limit
+  long start = 0;                 // first traffic slot
+  long period = 1;                // one cell every period slots
 };
 
 struct QuantumSpec {
@@ -55,7 +57,21 @@ struct InjectSpec {
 };
 
 struct TargetSpec {
-  enum Kind { kThroughput, kLatency, kServed, kShare, kEgress } kind = kThroughput;
+  enum Kind {
+    kThroughput,
+    kLatency,
+    kServed,
+    kShare,
+    kEgress,
+    kErrorFree,
+    kImage,
+    kStreak,
+    kNulls,
+    kFirst,
+    kSnapshot,
+    kDownGrant,
+    kCounted
+  } kind = kThroughput;
   double value = 0.0;
   double tolerance = 0.0;
   int port = 0;
@@ -63,6 +79,21 @@ struct TargetSpec {
   int tclass = 0;
   int other_class = 0;
   long within = 0;
+};
+
+// Register access at a traffic slot, or at configuration when at is -1
+struct AccessSpec {
+  long at = -1;
+  bool write = true;
+  uint32_t address = 0;
+  uint32_t data = 0;
+  uint32_t mask = 0xFFFFFFFFu;    // read compare mask
+  bool error = false;             // pslverr expected
+};
+
+struct ResetSpec {
+  enum Domain { kCore, kApb } domain = kCore;
+  long at = 0;
 };
 
 struct CaseSpec {
@@ -84,7 +115,10 @@ struct CaseSpec {
   std::vector<PauseSpec> pauses;
   int xoff_threshold = 16;
   std::vector<InjectSpec> injections;
-  long core_reset_at = -1;
+  std::vector<ResetSpec> resets;
+  std::vector<AccessSpec> accesses;
+  int rtt = 64;                   // R written at configuration
+  PortRange down{0, -1};          // ports expected never to come up
 
   long slots = 1000;
   long drain = 0;

@@ -34,9 +34,11 @@ int TrafficGenerator::pick_class(std::mt19937_64& rng) {
 
 void TrafficGenerator::generate(int in_port, long traffic_slot, std::vector<Destination>& cells) {
   Source& source = sources_[in_port];
+  const bool random_input = !spec_.down.contains(in_port);
 
   // random traffic
-  if (source.burst_left == 0 && start_probability_ > 0.0 && unit_(source.rng) < start_probability_) {
+  if (random_input && source.burst_left == 0 && start_probability_ > 0.0 &&
+      unit_(source.rng) < start_probability_) {
     // geometric burst length with mean b, at least one cell
     long length = 1;
     if (spec_.burst > 1.0) {
@@ -46,6 +48,9 @@ void TrafficGenerator::generate(int in_port, long traffic_slot, std::vector<Dest
     source.burst_left = length;
     const bool hot = unit_(source.rng) < spec_.hotspot;
     source.burst.out_port = hot ? 0 : static_cast<int>(source.rng() % kPorts);
+    // Ports that never come up get no traffic, so draw again past them.
+    while (spec_.down.contains(source.burst.out_port))
+      source.burst.out_port = static_cast<int>(source.rng() % kPorts);
     source.burst.tclass = pick_class(source.rng);
   }
   if (source.burst_left > 0) {
@@ -59,6 +64,7 @@ void TrafficGenerator::generate(int in_port, long traffic_slot, std::vector<Dest
     if (!flow.inputs.contains(in_port)) continue;
     long& sent = flow_sent_[f][in_port];
     if (flow.cells > 0 && sent >= flow.cells) continue;
+    if (traffic_slot < flow.start || (traffic_slot - flow.start) % flow.period != 0) continue;
     if (flow.load < 1.0 && unit_(source.rng) >= flow.load) continue;
     cells.push_back({flow.out_port, flow.tclass});
     ++sent;
