@@ -454,8 +454,7 @@ void Bench::configure() {
   }
 }
 
-// Register fields that the model mirrors. A CTRL write with R outside 1 to
-// 64 must leave the whole register unchanged.
+// A CTRL write with R outside 1 to 64 leaves the whole register unchanged.
 bool Bench::model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg) const {
   if (address == LPS_CTRL) {
     const int rtt = static_cast<int>(lps_field_get(data, LPS_CTRL_R_MASK, LPS_CTRL_R_SHIFT));
@@ -1042,7 +1041,7 @@ void Bench::resolve_control() {
   else
     slots.push_back(-1);
 
-  // every run still consistent with the outputs is a base for the new write
+  // consistent runs as bases
   std::vector<std::vector<ControlChange>> bases{changes_};
   for (const Candidate& candidate : live_) bases.push_back(candidate.changes);
 
@@ -1100,8 +1099,7 @@ void Bench::resolve_control() {
     figure("control write took effect", "before the step of slot " + std::to_string(adopted_slot_));
 }
 
-// Drops the runs that the outputs of this slot contradict. Returns true when
-// the slot was fully compared here.
+// Returns false when no run matches, so that the slot is reported as usual.
 bool Bench::compare_live() {
   const SlotRecord seen = current_record();
   const SlotRecord adopted = expected_record();
@@ -1185,7 +1183,7 @@ void Bench::track_commits() {
     --inflight_[in_port][voq];
     last_change_[in_port][voq] = dut_slot_;
   }
-  // links that left LINK_UP in this slot, and whether the slot before committed a grant
+  // link downs after a commit
   for (int p = 0; p < kPorts; ++p) {
     const bool up = model_->link_state(p) == LPS_LINK_UP;
     if (was_up_[p] && !up) {
@@ -1210,10 +1208,8 @@ int Bench::true_image(int in_port, int voq) const {
   return seen_occupancy_[in_port][voq] - inflight_[in_port][voq];
 }
 
-// One IMG_SEL write and IMG_DATA poll on an input whose last bad word is
-// old enough. Only a VOQ that saw no change from the slot before the write
-// to the end of the read is compared, because the read may land anywhere
-// in the slot.
+// A VOQ is compared only when it did not change from the slot before the
+// write to the end of the read, because the read may land anywhere in a slot.
 void Bench::probe_image() {
   int in_port = -1;
   for (int k = 0; k < kPorts && in_port < 0; ++k) {
@@ -1226,8 +1222,7 @@ void Bench::probe_image() {
   }
   probe_input_ = (in_port + 1) % kPorts;
 
-  // From the cursor on, the first nonempty VOQ quiet for 16 slots, else the
-  // VOQ quiet for longest.
+  // quiet nonempty VOQ first
   const int voqs = kPorts * kClasses;
   int voq = -1;
   int quietest = probe_cursor_[in_port];
@@ -1344,8 +1339,8 @@ void Bench::check_status_registers() {
   figure("status registers", wrong == 0 ? "as configured" : std::to_string(wrong) + " ports wrong");
 }
 
-// Register reads span several slots, so a value is accepted when it equals
-// the model at the start or at the end of the access.
+// A read spans several slots, so the model value at its start or its end is
+// accepted.
 void Bench::check_ports() {
   int wrong = 0;
   for (int p = 0; p < kPorts && !stop_ && model_; ++p) {
