@@ -187,6 +187,8 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
   stats_.streak_first.assign(spec.targets.size(), -1);
   stats_.streak_last.assign(spec.targets.size(), -1);
   stats_.streak_count.assign(spec.targets.size(), 0);
+  stats_.snapshots.assign(spec.targets.size(), 0);
+  stats_.snapshots_inflight.assign(spec.targets.size(), 0);
 
   // DUT
   top_ = std::make_unique<Vtop>(&context_, "top");
@@ -880,6 +882,20 @@ void Bench::observe_sampled(int port, const LinkWord& sampled) {
     }
   }
 
+  // snapshots with grants still in flight after this word's resolutions
+  for (size_t t = 0; t < spec_.targets.size(); ++t) {
+    const TargetSpec& target = spec_.targets[t];
+    const int voq = target.out_port * kClasses + target.tclass;
+    if (target.kind != TargetSpec::kSnapInFlight || target.port != port || word.seq != voq ||
+        traffic_slot() < 0)
+      continue;
+    ++stats_.snapshots[t];
+    const long inflight = std::count_if(inflight_until_.begin(), inflight_until_.end(), [&](const auto& entry) {
+      return std::get<0>(entry) > dut_slot_ && std::get<1>(entry) == port && std::get<2>(entry) == voq;
+    });
+    if (inflight > 0) ++stats_.snapshots_inflight[t];
+  }
+
   for (size_t t = 0; t < spec_.targets.size(); ++t) {
     const TargetSpec& target = spec_.targets[t];
     if (target.kind != TargetSpec::kServed || target.port != port || stats_.served_arrival[t] >= 0)
@@ -1539,6 +1555,14 @@ void Bench::report_targets() {
         if (static_cast<long>(value) < target.within) fail("target", std::string("counter ") + text);
         break;
       }
+      case TargetSpec::kSnapInFlight:
+        std::snprintf(text, sizeof text, "%ld of %ld snapshots with grants in flight, at least %ld",
+                      stats_.snapshots_inflight[t], stats_.snapshots[t], target.within);
+        figure("VOQ (" + std::to_string(target.port) + "," + std::to_string(target.out_port) + ") class " +
+                   std::to_string(target.tclass),
+               text);
+        if (stats_.snapshots_inflight[t] < target.within) fail("target", std::string("snapshots ") + text);
+        break;
       case TargetSpec::kNulls:
         std::snprintf(text, sizeof text, "%ld null cells, at most %ld", crossbar_.null_cells(), target.within);
         figure("phantom grants", text);

@@ -272,6 +272,8 @@ class Bench {
     std::vector<long> streak_first;
     std::vector<long> streak_last;
     std::vector<long> streak_count;
+    std::vector<long> snapshots;
+    std::vector<long> snapshots_inflight;
   } stats_;
   double error_free_ratio_ = -1.0;
   std::vector<bool> was_up_;

@@ -209,10 +209,11 @@ void parse_target(LineReader& line, CaseSpec& spec) {
   } else if (kind == "image") {
     target.kind = TargetSpec::kImage;
     target.within = line.integer();
-  } else if (kind == "streak" || kind == "first" || kind == "snapshot") {
-    target.kind = kind == "streak"  ? TargetSpec::kStreak
-                  : kind == "first" ? TargetSpec::kFirst
-                                    : TargetSpec::kSnapshot;
+  } else if (kind == "streak" || kind == "first" || kind == "snapshot" || kind == "snapinflight") {
+    target.kind = kind == "streak"     ? TargetSpec::kStreak
+                  : kind == "first"    ? TargetSpec::kFirst
+                  : kind == "snapshot" ? TargetSpec::kSnapshot
+                                       : TargetSpec::kSnapInFlight;
     target.port = line.port();
     target.out_port = line.port();
     target.tclass = line.tclass();

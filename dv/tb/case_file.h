@@ -70,7 +70,8 @@ struct TargetSpec {
     kFirst,
     kSnapshot,
     kDownGrant,
-    kCounted
+    kCounted,
+    kSnapInFlight
   } kind = kThroughput;
   double value = 0.0;
   double tolerance = 0.0;
