@@ -366,7 +366,9 @@ When a link goes down in slot *s*:
 - Its bank is cleared in the operation window of slot *s*. Validation of
   m\ :sub:`s` therefore drops every pair of that input.
 - Grant records of that port still in the delay line are cancelled. A grant
-  word built while the port is not in LINK_UP carries no grants.
+  word built while the port is not in LINK_UP carries no grants. The crossbar
+  configuration of a cancelled grant is not cancelled. It is driven in slot
+  *m* + *L* + *R* of its matching m without a cell.
 - Departed but unresolved grants are treated as ambiguous (CIOQ2 audit).
 - Bring-up starts no earlier than 64 slots later, and only positions from the
   new marker on are resolved.
