@@ -304,6 +304,9 @@ struct Model::Impl {
   std::vector<std::array<int, 4>> audit;
   std::vector<std::array<int64_t, 4>> audit_start;
   std::vector<std::array<int, 4>> fc_last;
+  std::vector<std::array<int, 4>> returns_gathered;  // slot being stepped
+  std::vector<std::array<int, 4>> returns_due;       // previous slot
+  std::vector<std::array<long, 4>> grant_returns;    // missed and cancelled
 
   // outputs
   bool tx_active = false;
@@ -339,6 +342,7 @@ struct Model::Impl {
   bool flow_credit() const { return engines == 2; }
   void start_audit(int out_port, int tclass);
   void return_credit(int out_port, int tclass, int amount);
+  void add_returns();
   void egress_report(int port, uint64_t word);
 
   // outputs
@@ -370,6 +374,9 @@ Model::Impl::Impl(const ModelConfig& config)
   audit.assign(ports, {});
   audit_start.assign(ports, {});
   fc_last.assign(ports, {});
+  returns_gathered.assign(ports, {});
+  returns_due.assign(ports, {});
+  grant_returns.assign(ports, {});
   tx.assign(ports, 0);
 
   for (int engine = 0; engine < 2; ++engine) {
@@ -453,7 +460,9 @@ void Model::Impl::go_down(int port, int state, bool forced) {
       for (int64_t matching = slot - 1 - link.delay; matching <= slot - 1; ++matching) {
         for (int engine = 0; engine < engines; ++engine) {
           GrantField grant = record(engine, matching, port);
-          if (grant.valid) return_credit(grant.out_port, grant.tclass, 1);
+          if (!grant.valid) continue;
+          return_credit(grant.out_port, grant.tclass, 1);
+          ++grant_returns[grant.out_port][grant.tclass];
         }
       }
 
@@ -662,7 +671,10 @@ void Model::Impl::resolve(int in_port, const QueuedWord& word, int position, int
   if (age <= 2 && !((word.status >> age) & 1)) {
     set_image(in_port, grant.out_port, grant.tclass, std::min(count_i + 1, kCountMax));
     count(in_port, EVENT_MISSED);
-    if (flow_credit()) return_credit(grant.out_port, grant.tclass, 1);
+    if (flow_credit()) {
+      return_credit(grant.out_port, grant.tclass, 1);
+      ++grant_returns[grant.out_port][grant.tclass];
+    }
   } else if (age > 2) {
     count(in_port, EVENT_AMBIGUOUS);
     if (flow_credit()) start_audit(grant.out_port, grant.tclass);
@@ -900,9 +912,23 @@ void Model::Impl::start_audit(int out_port, int tclass) {
 }
 
 void Model::Impl::return_credit(int out_port, int tclass, int amount) {
-  if (audit[out_port][tclass] != AUDIT_IDLE) return;
+  returns_gathered[out_port][tclass] += amount;
+}
+
+void Model::Impl::add_returns() {
   int capacity = cfg.credit_cap & 0xFF;
-  credit[out_port][tclass] = std::min(credit[out_port][tclass] + amount, capacity);
+  for (int out = 0; out < ports; ++out) {
+    for (int tclass = 0; tclass < classes; ++tclass) {
+      int sum = returns_due[out][tclass];
+      if (sum == 0 || audit[out][tclass] != AUDIT_IDLE) continue;
+      int value = credit[out][tclass] + sum;
+      if (value > capacity) {
+        value = capacity;
+        count(out, EVENT_CREDIT);
+      }
+      credit[out][tclass] = value;
+    }
+  }
 }
 
 void Model::Impl::egress_report(int port, uint64_t word) {
@@ -965,6 +991,8 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
     throw std::invalid_argument("lps::Model::step: one word per port expected");
   commits.clear();
   bool pending = cfg.rtt_max != rtt_applied;
+  returns_due.swap(returns_gathered);
+  for (auto& sums : returns_gathered) sums = {};
 
   // audit drain time
   if (flow_credit())
@@ -999,6 +1027,7 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
   } else {
     Requests requests = sample();
     std::vector<Pair> pairs = iterate(0, requests);
+    add_returns();
     window_start();
     window_half(kHalfWindowOps);
     if (pending_b) commit(1, pending_b_requests, pending_b_pairs);
@@ -1057,6 +1086,13 @@ bool Model::r_pending() const { return impl_->cfg.rtt_max != impl_->rtt_applied;
 int Model::rtt_applied() const { return impl_->rtt_applied; }
 bool Model::xoff(int port) const { return impl_->links.at(port).xoff; }
 int Model::credit(int out_port, int tclass) const { return impl_->credit.at(out_port).at(tclass); }
+int Model::credit_returns(int out_port, int tclass) const {
+  return impl_->returns_gathered.at(out_port).at(tclass);
+}
+long Model::grant_returns(int out_port, int tclass) const {
+  return impl_->grant_returns.at(out_port).at(tclass);
+}
+int Model::egress_seen(int out_port, int tclass) const { return impl_->fc_last.at(out_port).at(tclass); }
 int Model::audit(int out_port, int tclass) const { return impl_->audit.at(out_port).at(tclass); }
 int Model::counter(int port, Event event) const { return impl_->counters.at(port).at(event); }
 void Model::clear_counter(int port, Event event) { impl_->counters.at(port).at(event) = 0; }

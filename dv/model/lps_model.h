@@ -90,6 +90,7 @@ enum Event : int {
   EVENT_AMBIGUOUS,
   EVENT_FORCED_DOWN,
   EVENT_RTT_ERR,
+  EVENT_CREDIT,
   EVENT_COUNT
 };
 
@@ -134,6 +135,9 @@ class Model {
   int rtt_applied() const;                      // R in effect
   bool xoff(int port) const;
   int credit(int out_port, int tclass) const;
+  int credit_returns(int out_port, int tclass) const;  // gathered, not yet added
+  long grant_returns(int out_port, int tclass) const;  // missed and cancelled, cumulative
+  int egress_seen(int out_port, int tclass) const;     // last egress_fc taken
   int audit(int out_port, int tclass) const;    // lps_audit_state_e value
   int counter(int port, Event event) const;     // CNT_* value
   void clear_counter(int port, Event event);

@@ -97,7 +97,7 @@ class LineCard {
     }
 
     // egress side
-    reply.egress_fc = egress_fc;
+    reply.egress_fc = egress_fc + freed[reply.seq & 3];
     reply.egress_empty = egress_empty;
     return reply.pack();
   }
@@ -106,6 +106,7 @@ class LineCard {
   int cells(int out_port, int tclass) const { return voq_[out_port * 4 + tclass]; }
 
   int egress_fc = 0;
+  std::array<int, 4> freed{};                   // CIOQ2 cumulative count per class
   bool egress_empty = false;
   int cells_sent = 0;
   int phantoms = 0;
@@ -681,6 +682,87 @@ void test_cioq2() {
 }
 
 // =============================================================================
+// CIOQ2 credits
+// =============================================================================
+
+// Capacity 3 at output 1. Returns gathered in slot s are added after m_A of
+// slot s + 1 has sampled, so the first matching to see them is m_B of s + 1.
+// Ingress words of card 1 report class (slot - 64) mod 4.
+void test_credit() {
+  ModelConfig cfg = config(64, 2);
+  cfg.credit_cap = 3;
+  Bench bench(cfg);
+  LineCard& card0 = bench.attach(0, 64);
+  LineCard& card1 = bench.attach(1, 64);
+  card0.egress_empty = true;
+  card1.egress_empty = true;
+  Model& model = bench.model;
+
+  bench.run_until(280);
+  bool full = true;
+  for (int tclass = 0; tclass < 4; ++tclass) full &= model.credit(1, tclass) == 3;
+  check(full, "audit end sets the capacity");
+
+  // four cells against three credits
+  bench.run_until(300);
+  for (int cell = 0; cell < 4; ++cell) card0.arrive(1, 0);
+  bench.run_until(308);
+  size_t granted = 0;
+  for (int64_t slot = 300; slot < 308; ++slot) granted += bench.commit_log[slot].size();
+  check(granted == 3 && model.credit(1, 0) == 0 && model.image(0, 1, 0) == 1,
+        "three credits, three grants");
+
+  // one return in slot 308
+  card1.freed[0] = 1;
+  bench.step();
+  check(model.credit(1, 0) == 0 && model.credit_returns(1, 0) == 1, "return gathered, not added");
+  bench.step();
+  check(model.credit(1, 0) == 1 && bench.commit_log[309].empty(),
+        "return added after engine A sampled");
+  bench.step();
+  const auto& late = bench.commit_log[310];
+  check(late.size() == 1 && late[0].engine == 1 && late[0].in_port == 0 && model.credit(1, 0) == 0,
+        "engine B of the next slot takes the credit");
+
+  // returns above the capacity
+  bench.run_until(314);
+  card1.freed[2] = 4;
+  bench.run_until(316);
+  check(model.credit(1, 2) == 3 && model.counter(1, EVENT_CREDIT) == 1 &&
+            model.counter(0, EVENT_CREDIT) == 0,
+        "sum above the capacity clipped and counted");
+
+  // X granted in word 403 is ambiguous, Y in word 413 is missed
+  bench.run_until(400);
+  card0.arrive(1, 1);
+  bench.run_until(410);
+  card0.arrive(1, 1);
+  bench.drop_ingress.insert({{0, 467}, {0, 468}, {0, 469}});
+  bench.corrupt_grant.insert({0, 413});
+  bench.run_until(470);
+  check(model.credit(1, 1) == 1 && model.audit(1, 1) == 0, "two credits of class 1 consumed");
+  bench.step();
+  check(model.audit(1, 1) == 1 && model.credit(1, 1) == 0 &&
+            model.counter(0, EVENT_AMBIGUOUS) == 1,
+        "ambiguous resolution starts an audit at credit 0");
+  bench.run_until(478);
+  check(model.counter(0, EVENT_MISSED) == 1 && model.credit_returns(1, 1) == 1,
+        "missed return gathered during the audit");
+  bench.step();
+  check(model.credit(1, 1) == 0 && model.counter(1, EVENT_CREDIT) == 1,
+        "return discarded for a class in audit");
+
+  // masked for 130 slots, ended by the class 1 report of slot 601
+  bench.run_until(601);
+  check(model.audit(1, 1) != 0 && model.credit(1, 1) == 0, "class masked through slot 600");
+  bench.step();
+  const auto& regrant = bench.commit_log[601];
+  check(model.audit(1, 1) == 0 && regrant.size() == 1 && regrant[0].tclass == 1 &&
+            model.credit(1, 1) == 2,
+        "audit ends at the capacity and the missed cell is granted again");
+}
+
+// =============================================================================
 // Loaded run
 // =============================================================================
 
@@ -805,6 +887,7 @@ int main() {
   test_resolution();
   test_rtt_change();
   test_cioq2();
+  test_credit();
   test_loaded();
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
