@@ -521,6 +521,14 @@ void Bench::slot_work() {
     top_->rx_word[2 * p + 1] = static_cast<uint32_t>(rx_word_[p] >> 32);
   }
   if (!core_in_reset_) step_model();
+
+  // CIOQ2 credit conservation hook, the check lives in fabric.cpp
+  if (kEngines == 2 && model_ && !core_in_reset_) {
+    std::vector<std::string> violations;
+    crossbar_.check_credits(dut_slot_, epoch_, model_cfg_.credit_cap & 0xFF, *model_, egress_,
+                            violations);
+    for (const std::string& text : violations) fail("credit", text);
+  }
 }
 
 // ---------------------------------------------------------------------------

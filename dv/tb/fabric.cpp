@@ -84,12 +84,78 @@ void Crossbar::switch_cells(long slot, unsigned epoch, const XbarConfig& config,
     }
     taken = true;
     if (cell.null) ++null_cells_;
+    if (engines_ == 2) {
+      ++ledger_[cell.out_port][cell.tclass].arrived;
+      if (!cell.null && egress[cell.out_port].queued(cell.tclass) >= kEgressCells) {
+        ++overflows_;
+        std::ostringstream text;
+        text << "slot " << slot << " cell " << cell.id << " from input " << cell.in_port
+             << " overflows egress " << cell.out_port << " class " << cell.tclass << " ("
+             << kEgressCells << " cells) and is dropped";
+        overflow_errors_.push_back(text.str());
+        continue;
+      }
+    }
     egress[cell.out_port].receive(cell);
   }
 
   for (int e = 0; e < engines_; ++e)
     for (int o = 0; o < kPorts; ++o)
       if (config[e][o].valid && !used[e][o]) ++unused_configs_;
+}
+
+// ---------------------------------------------------------------------------
+// Credit conservation
+// ---------------------------------------------------------------------------
+void Crossbar::check_credits(long slot, unsigned epoch, int capacity, const lps::Model& model,
+                             const std::vector<Egress>& egress, std::vector<std::string>& errors) {
+  constexpr int kLinkUp = 3;
+  errors.insert(errors.end(), overflow_errors_.begin(), overflow_errors_.end());
+  overflow_errors_.clear();
+
+  // A core reset restarts the model, so every count starts again.
+  if (epoch != ledger_epoch_) {
+    ledger_epoch_ = epoch;
+    for (auto& row : ledger_)
+      for (Ledger& entry : row) entry = Ledger{};
+  }
+
+  for (const lps::Model::Grant& grant : model.last_commits())
+    ++ledger_[grant.out_port][grant.tclass].consumed;
+
+  for (int o = 0; o < kPorts; ++o) {
+    for (int c = 0; c < kClasses; ++c) {
+      Ledger& entry = ledger_[o][c];
+      const long returned = model.grant_returns(o, c);
+      const bool open = model.link_state(o) == kLinkUp && model.audit(o, c) == 0;
+
+      // Nothing may be in flight when a class leaves its audit, so the
+      // counts up to the previous slot become the baseline.
+      if (!open) {
+        entry.base_consumed = entry.consumed;
+        entry.base_arrived = entry.arrived;
+        entry.base_returned = returned;
+        entry.reported = 0;
+        continue;
+      }
+      const long in_flight = (entry.consumed - entry.base_consumed) -
+                             (entry.arrived - entry.base_arrived) -
+                             (returned - entry.base_returned);
+      const int unreported = (egress[o].freed(c) - model.egress_seen(o, c)) & 0xFF;
+      const long total = model.credit(o, c) + model.credit_returns(o, c) + in_flight +
+                         egress[o].queued(c) + unreported;
+      const long discrepancy = total - capacity;
+      if (discrepancy == entry.reported) continue;
+      entry.reported = discrepancy;
+
+      std::ostringstream text;
+      text << "slot " << slot << " output " << o << " class " << c << " credit "
+           << model.credit(o, c) << " + returns " << model.credit_returns(o, c) << " + in flight "
+           << in_flight << " + egress " << egress[o].queued(c) << " + unreported " << unreported
+           << " = " << total << ", capacity " << capacity;
+      errors.push_back(text.str());
+    }
+  }
 }
 
 }  // namespace tb

@@ -12,6 +12,7 @@
 
 #include "case_file.h"
 #include "line_card.h"
+#include "lps_model.h"
 #include "traffic.h"
 
 namespace tb {
@@ -34,6 +35,8 @@ class Egress {
 
   EgressReport report() const;
   int occupancy() const { return occupancy_; }
+  int queued(int tclass) const { return static_cast<int>(queue_[tclass].size()); }
+  int freed(int tclass) const { return freed_[tclass]; }
   int peak() const { return peak_; }
   long xoff_slots() const { return xoff_slots_; }
 
@@ -61,15 +64,38 @@ class Crossbar {
                     const std::vector<Cell>& cells, std::vector<Egress>& egress,
                     std::vector<std::string>& errors);
 
+  // CIOQ2 credit conservation, once per slot after the model has stepped it.
+  // Every (output, class) in LINK_UP and outside an audit must satisfy
+  //   credit + returns gathered + cells in flight + egress cells
+  //   + freed cells not yet reported = capacity.
+  void check_credits(long slot, unsigned epoch, int capacity, const lps::Model& model,
+                     const std::vector<Egress>& egress, std::vector<std::string>& errors);
+
   long null_cells() const { return null_cells_; }
   long reset_losses() const { return reset_losses_; }
   long unused_configs() const { return unused_configs_; }
+  long egress_overflows() const { return overflows_; }
 
  private:
+  static constexpr int kEgressCells = 128;  // per class, CIOQ2
+
+  struct Ledger {
+    long consumed = 0;            // commits, cumulative in this epoch
+    long arrived = 0;             // cells and null cells at the egress
+    long base_consumed = 0;
+    long base_arrived = 0;
+    long base_returned = 0;
+    long reported = 0;            // last discrepancy reported
+  };
+
   int engines_;
   long null_cells_ = 0;
   long reset_losses_ = 0;
   long unused_configs_ = 0;
+  long overflows_ = 0;
+  unsigned ledger_epoch_ = 0;
+  std::array<std::array<Ledger, kClasses>, kPorts> ledger_{};
+  std::vector<std::string> overflow_errors_;
 };
 
 }  // namespace tb
