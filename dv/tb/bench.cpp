@@ -522,7 +522,7 @@ void Bench::slot_work() {
   }
   if (!core_in_reset_) step_model();
 
-  // CIOQ2 credit conservation hook, the check lives in fabric.cpp
+  // CIOQ2 credit conservation (check in fabric.cpp)
   if (kEngines == 2 && model_ && !core_in_reset_) {
     std::vector<std::string> violations;
     crossbar_.check_credits(dut_slot_, epoch_, model_cfg_.credit_cap & 0xFF, *model_, egress_,

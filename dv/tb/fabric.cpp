@@ -5,6 +5,8 @@
 
 #include <sstream>
 
+#include "lps_regs.h"
+
 namespace tb {
 
 // ---------------------------------------------------------------------------
@@ -87,7 +89,6 @@ void Crossbar::switch_cells(long slot, unsigned epoch, const XbarConfig& config,
     if (engines_ == 2) {
       ++ledger_[cell.out_port][cell.tclass].arrived;
       if (!cell.null && egress[cell.out_port].queued(cell.tclass) >= kEgressCells) {
-        ++overflows_;
         std::ostringstream text;
         text << "slot " << slot << " cell " << cell.id << " from input " << cell.in_port
              << " overflows egress " << cell.out_port << " class " << cell.tclass << " ("
@@ -109,7 +110,6 @@ void Crossbar::switch_cells(long slot, unsigned epoch, const XbarConfig& config,
 // ---------------------------------------------------------------------------
 void Crossbar::check_credits(long slot, unsigned epoch, int capacity, const lps::Model& model,
                              const std::vector<Egress>& egress, std::vector<std::string>& errors) {
-  constexpr int kLinkUp = 3;
   errors.insert(errors.end(), overflow_errors_.begin(), overflow_errors_.end());
   overflow_errors_.clear();
 
@@ -127,10 +127,10 @@ void Crossbar::check_credits(long slot, unsigned epoch, int capacity, const lps:
     for (int c = 0; c < kClasses; ++c) {
       Ledger& entry = ledger_[o][c];
       const long returned = model.grant_returns(o, c);
-      const bool open = model.link_state(o) == kLinkUp && model.audit(o, c) == 0;
+      const bool open = model.link_state(o) == static_cast<int>(LPS_LINK_UP) && model.audit(o, c) == 0;
 
-      // Nothing may be in flight when a class leaves its audit, so the
-      // counts up to the previous slot become the baseline.
+      // A class leaves its audit with nothing in flight, so the counts of
+      // its last closed slot are the baseline.
       if (!open) {
         entry.base_consumed = entry.consumed;
         entry.base_arrived = entry.arrived;

@@ -64,17 +64,15 @@ class Crossbar {
                     const std::vector<Cell>& cells, std::vector<Egress>& egress,
                     std::vector<std::string>& errors);
 
-  // CIOQ2 credit conservation, once per slot after the model has stepped it.
-  // Every (output, class) in LINK_UP and outside an audit must satisfy
-  //   credit + returns gathered + cells in flight + egress cells
-  //   + freed cells not yet reported = capacity.
+  // Called once per slot after the model step. Every (output, class) in
+  // LINK_UP and outside an audit must hold credit + returns gathered +
+  // cells in flight + egress cells + freed cells not yet reported = capacity.
   void check_credits(long slot, unsigned epoch, int capacity, const lps::Model& model,
                      const std::vector<Egress>& egress, std::vector<std::string>& errors);
 
   long null_cells() const { return null_cells_; }
   long reset_losses() const { return reset_losses_; }
   long unused_configs() const { return unused_configs_; }
-  long egress_overflows() const { return overflows_; }
 
  private:
   static constexpr int kEgressCells = 128;  // per class, CIOQ2
@@ -92,7 +90,6 @@ class Crossbar {
   long null_cells_ = 0;
   long reset_losses_ = 0;
   long unused_configs_ = 0;
-  long overflows_ = 0;
   unsigned ledger_epoch_ = 0;
   std::array<std::array<Ledger, kClasses>, kPorts> ledger_{};
   std::vector<std::string> overflow_errors_;
