@@ -762,6 +762,36 @@ void test_credit() {
         "audit ends at the capacity and the missed cell is granted again");
 }
 
+// Input 0 at RTT 8 holds its grants 56 slots in the delay line. A forced
+// down in slot 305 cancels the grant of m_301, and its credit comes back in
+// the next slot.
+void test_credit_cancel() {
+  ModelConfig cfg = config(64, 2);
+  cfg.credit_cap = 3;
+  Bench bench(cfg);
+  LineCard& card0 = bench.attach(0, 8);
+  LineCard& card1 = bench.attach(1, 64);
+  card1.egress_empty = true;
+  Model& model = bench.model;
+
+  bench.run_until(300);
+  check(model.delay(0) == 56 && model.credit(1, 3) == 3, "input 0 at delay 56, output 1 open");
+  card0.arrive(1, 3);
+  bench.run_until(305);
+  check(bench.commit_log[301].size() == 1 && model.credit(1, 3) == 2, "grant of m_301 committed");
+
+  cfg.force_down.assign(64, false);
+  cfg.force_down[0] = true;
+  model.set_config(cfg);
+  bench.step();
+  check(model.link_state(0) == kDown && model.credit(1, 3) == 2 &&
+            model.credit_returns(1, 3) == 1 && model.grant_returns(1, 3) == 1,
+        "cancelled record gathered in the slot of the down");
+  bench.step();
+  check(model.credit(1, 3) == 3 && model.audit(1, 3) == 0 && model.counter(1, EVENT_CREDIT) == 0,
+        "cancelled record returns its credit without an audit");
+}
+
 // =============================================================================
 // Loaded run
 // =============================================================================
@@ -888,6 +918,7 @@ int main() {
   test_rtt_change();
   test_cioq2();
   test_credit();
+  test_credit_cancel();
   test_loaded();
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
