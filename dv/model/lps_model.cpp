@@ -991,6 +991,8 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
     throw std::invalid_argument("lps::Model::step: one word per port expected");
   commits.clear();
   bool pending = cfg.rtt_max != rtt_applied;
+
+  // credit returns of the previous slot fall due
   returns_due.swap(returns_gathered);
   for (auto& sums : returns_gathered) sums = {};
 
@@ -1027,7 +1029,7 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
   } else {
     Requests requests = sample();
     std::vector<Pair> pairs = iterate(0, requests);
-    add_returns();
+    add_returns();                              // after engine A has sampled
     window_start();
     window_half(kHalfWindowOps);
     if (pending_b) commit(1, pending_b_requests, pending_b_pairs);
