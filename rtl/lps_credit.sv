@@ -16,24 +16,39 @@ module lps_credit
     input  lps_link_t       [      P-1:0]                      link,
     input  lps_global_cfg_t                                    global_cfg,
     input  lps_grant_t      [      E-1:0][P-1:0]               commit,
+    input  lps_xbar_t       [      E-1:0][P-1:0]               commit_xbar,
     input  lps_res_evt_t    [      P-1:0]                      res_evt,
     input  lps_grant_t      [      E-1:0][P-1:0]               cancelled,
     output logic            [      P-1:0][C-1:0]               class_ok,
     output logic            [      E-1:0][P-1:0][       C-1:0] credit_ok,
     output logic            [      P-1:0][C-1:0][CREDIT_W-1:0] credit,
-    output logic            [      P-1:0][  3:0]               audit
+    output logic            [      P-1:0][  3:0]               audit,
+    output logic            [      P-1:0]                      credit_err
 );
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
 
   localparam int unsigned FC_W = 8;
   localparam int unsigned MASK_SLOTS = 2 * CFG.max_rtt + INTERNAL_LATENCY;
   localparam int unsigned TIMER_W = $clog2(MASK_SLOTS);
-  localparam int unsigned GRANTS = E * P;
-  localparam logic [PHASE_W-1:0] PH_CANCEL = PHASE_W'(SLOT_CYCLES - 1);
-  localparam int unsigned CHUNKS = (int'(PH_COMMIT_A) + SLOT_CYCLES - int'(PH_CANCEL)) % SLOT_CYCLES;
-  localparam int unsigned CHUNK = GRANTS / CHUNKS;
-  localparam int unsigned MISSED_W = $clog2(P + 1);
-  localparam int unsigned CANCEL_W = $clog2(GRANTS + 1);
-  localparam int unsigned SUM_W = $clog2(2 ** CREDIT_W + P + 2 * GRANTS + 2 ** FC_W);
+  localparam logic [CREDIT_W-1:0] CAP_RESET = CREDIT_W'(128);
+
+  localparam int unsigned INDEX_W = $clog2(P);
+  localparam int unsigned GROUP = (P < 16) ? P : 16;
+  localparam int unsigned GROUPS = P / GROUP;
+  localparam int unsigned PART_W = $clog2(GROUP + 1);
+  localparam int unsigned SUM_W = $clog2(SLOT_CYCLES * P + 2 ** FC_W);
+  localparam int unsigned TOTAL_W = SUM_W + 1;
+
+  // Return stream of one slot. Missed resolutions come in the window read
+  // phases, engine A cancels in the last phase and engine B cancels are
+  // replayed in phase 2, which the window leaves free.
+  localparam logic [PHASE_W-1:0] PH_CANCEL_A = PHASE_W'(SLOT_CYCLES - 1);
+  localparam logic [PHASE_W-1:0] PH_CANCEL_B = 3'd2;
+  localparam logic [PHASE_W-1:0] PH_WORD = PH_COMMIT_A;
+  localparam logic [PHASE_W-1:0] PH_ADD = 3'd5;
 
   if (E == 1) begin : g_xoff
 
@@ -45,243 +60,342 @@ module lps_credit
       assign class_ok[o] = {C{!link[o].xoff}};
     end
 
-    assign credit_ok = '1;
-    assign credit    = '0;
-    assign audit     = '0;
+    assign credit_ok  = '1;
+    assign credit     = '0;
+    assign audit      = '0;
+    assign credit_err = '0;
 
     logic unused_inputs;
-    assign unused_inputs = ^{clk, rst_n, phase, link, global_cfg, commit, res_evt, cancelled};
+    assign unused_inputs = ^{clk, rst_n, phase, link, global_cfg, commit, commit_xbar, res_evt,
+                             cancelled};
 
   end else begin : g_credit
 
     // =========================================================================
-    // Cancellation staging
+    // Return events
     // =========================================================================
 
-    // The records of a slot arrive in the last phase and are credited at the
-    // edge ending the engine A commit phase, four cycles later. They are held
-    // and counted a quarter per cycle, so each class counts a quarter of the
-    // records at a time.
-    lps_grant_t [GRANTS-1:0] cancel_hold;
-    lps_grant_t [ CHUNK-1:0] cancel_chunk;
-    logic       [CHUNKS-1:0] chunk_turn;  // one-hot, quarter counted now
-    logic                    cancel_any;
+    lps_grant_t [P-1:0] cancel_b;
+    lps_grant_t [P-1:0] event_next;
+    lps_grant_t [P-1:0] event_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cancel_b <= '0;
+      end else if (phase == PH_CANCEL_A) begin
+        cancel_b <= cancelled[E-1];
+      end
+    end
 
     always_comb begin
-      cancel_any = 1'b0;
-      for (int e = 0; e < E; e++) begin
-        for (int i = 0; i < P; i++) begin
-          cancel_any |= cancelled[e][i].valid;
+      for (int i = 0; i < P; i++) begin
+        event_next[i] = res_evt[i].valid && res_evt[i].missed ? lps_grant_t
+'{valid: 1'b1, out_port: res_evt[i].out_port, tclass: res_evt[i].tclass}
+        : '0;
+        if (phase == PH_CANCEL_A) event_next[i] = cancelled[0][i];
+        if (phase == PH_CANCEL_B) event_next[i] = cancel_b[i];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        event_q <= '0;
+      end else begin
+        event_q <= event_next;
+      end
+    end
+
+    // =========================================================================
+    // Input rows
+    // =========================================================================
+
+    // Every field bit becomes one row over the inputs, and each (output,
+    // class) bin is then an AND of rows.
+    function automatic logic [P-1:0][P-1:0] output_rows(input lps_grant_t [P-1:0] events);
+      logic [INDEX_W-1:0][P-1:0] bit_row;
+      logic [      P-1:0]        valid_row;
+      logic [      P-1:0][P-1:0] rows;
+      for (int i = 0; i < P; i++) begin
+        valid_row[i] = events[i].valid;
+        for (int b = 0; b < INDEX_W; b++) bit_row[b][i] = events[i].out_port[b];
+      end
+      for (int o = 0; o < P; o++) begin
+        rows[o] = valid_row;
+        for (int b = 0; b < INDEX_W; b++) rows[o] &= o[b] ? bit_row[b] : ~bit_row[b];
+      end
+      return rows;
+    endfunction
+
+    function automatic logic [C-1:0][P-1:0] class_rows(input lps_grant_t [P-1:0] events);
+      logic [C-1:0][P-1:0] rows;
+      for (int c = 0; c < C; c++) begin
+        for (int i = 0; i < P; i++) rows[c][i] = events[i].tclass == CLASS_W'(c);
+      end
+      return rows;
+    endfunction
+
+    // =========================================================================
+    // Return counting
+    // =========================================================================
+
+    logic [P-1:0][P-1:0]                         event_output;
+    logic [C-1:0][P-1:0]                         event_class;
+    logic [P-1:0][C-1:0][GROUPS-1:0][PART_W-1:0] part_q;
+    logic [P-1:0][C-1:0][ SUM_W-1:0]             sum_q;
+    logic [P-1:0][C-1:0][ SUM_W-1:0]             sum_next;
+
+    assign event_output = output_rows(event_q);
+    assign event_class  = class_rows(event_q);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        part_q <= '0;
+      end else begin
+        for (int o = 0; o < P; o++) begin
+          for (int c = 0; c < C; c++) begin
+            for (int g = 0; g < GROUPS; g++) begin
+              part_q[o][c][g] <= PART_W
+                  '($countones(event_output[o][g*GROUP+:GROUP] & event_class[c][g*GROUP+:GROUP]));
+            end
+          end
+        end
+      end
+    end
+
+    // =========================================================================
+    // Egress flow-control deltas
+    // =========================================================================
+
+    lps_audit_state_e [P-1:0][C-1:0]           audit_state;
+    logic             [P-1:0][C-1:0][FC_W-1:0] fc_last;
+    logic             [P-1:0][C-1:0][FC_W-1:0] fc_delta;
+    logic             [P-1:0][C-1:0]           word_fc;
+    logic             [P-1:0][C-1:0]           word_empty;
+    logic             [P-1:0]                  was_up;
+    logic             [P-1:0]                  came_up;
+    logic                                      word_slot;
+
+    // Words take effect at the edge ending the engine A commit phase, after
+    // the commit of m(s) and before the sampling of m(s+1).
+    assign word_slot = phase == PH_WORD;
+
+    always_comb begin
+      for (int o = 0; o < P; o++) begin
+        came_up[o] = word_slot && link[o].up && !was_up[o];
+        for (int c = 0; c < C; c++) begin
+          word_fc[o][c] = word_slot && link[o].up && link[o].fc_valid
+                       && link[o].fc_class == CLASS_W'(c);
+          word_empty[o][c] = word_fc[o][c] && link[o].egress_empty;
+        end
+      end
+    end
+
+    // A word seen during an audit only moves the baseline.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        was_up   <= '0;
+        fc_last  <= '0;
+        fc_delta <= '0;
+      end else if (word_slot) begin
+        for (int o = 0; o < P; o++) begin
+          was_up[o] <= link[o].up;
+          for (int c = 0; c < C; c++) begin
+            fc_delta[o][c] <= '0;
+            if (word_fc[o][c]) begin
+              fc_last[o][c] <= link[o].egress_fc;
+              if (audit_state[o][c] == AUDIT_IDLE) begin
+                fc_delta[o][c] <= link[o].egress_fc - fc_last[o][c];
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // =========================================================================
+    // Slot sums
+    // =========================================================================
+
+    // The sum of slot s closes at the add in phase 5 of slot s + 1. The part
+    // counts loaded at that edge belong to phase 3, which carries no event.
+    logic add_slot;
+
+    assign add_slot = phase == PH_ADD;
+
+    always_comb begin
+      for (int o = 0; o < P; o++) begin
+        for (int c = 0; c < C; c++) begin
+          sum_next[o][c] = add_slot ? SUM_W'(fc_delta[o][c]) : sum_q[o][c];
+          for (int g = 0; g < GROUPS; g++) begin
+            sum_next[o][c] += SUM_W'(part_q[o][c][g]);
+          end
         end
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cancel_hold <= '0;
-        chunk_turn  <= '0;
+        sum_q <= '0;
       end else begin
-        chunk_turn <= {chunk_turn[CHUNKS-2:0], cancel_any};
-        if (cancel_any) cancel_hold <= cancelled;
-      end
-    end
-
-    always_comb begin
-      cancel_chunk = '0;
-      for (int k = 0; k < CHUNKS; k++) begin
-        if (chunk_turn[k]) cancel_chunk = cancel_hold[k*CHUNK+:CHUNK];
+        sum_q <= sum_next;
       end
     end
 
     // =========================================================================
-    // Event decode
+    // Audit and commit decode
     // =========================================================================
 
-    logic [    P-1:0][P-1:0] commit_output;  // one-hot output per input
-    logic [    P-1:0][C-1:0] commit_class;
-    logic [CHUNK-1:0][P-1:0] cancel_output;
-    logic [CHUNK-1:0][C-1:0] cancel_class;
-    logic [    P-1:0][P-1:0] missed_output;
-    logic [    P-1:0][P-1:0] ambiguous_output;
-    logic [    P-1:0][C-1:0] event_class;
+    logic       [P-1:0][P-1:0]        ambiguous_output;
+    logic       [C-1:0][P-1:0]        ambiguous_class;
+    lps_grant_t [P-1:0]               ambiguous_evt;
+    logic       [P-1:0][C-1:0]        ambiguous_hit;
+    logic       [E-1:0][P-1:0][C-1:0] engine_consume;
+    logic       [P-1:0][C-1:0]        consume;
 
-    // The engines commit in different phases, so their records are merged
-    // per input before the decode.
     always_comb begin
       for (int i = 0; i < P; i++) begin
-        commit_output[i] = '0;
-        commit_class[i]  = '0;
-        for (int e = 0; e < E; e++) begin
-          if (commit[e][i].valid) begin
-            commit_output[i] = P'(1) << commit[e][i].out_port;
-            commit_class[i]  = C'(1) << commit[e][i].tclass;
-          end
+        ambiguous_evt[i] = res_evt[i].valid && res_evt[i].ambiguous ? lps_grant_t
+'{valid: 1'b1, out_port: res_evt[i].out_port, tclass: res_evt[i].tclass}
+        : '0;
+      end
+    end
+
+    assign ambiguous_output = output_rows(ambiguous_evt);
+    assign ambiguous_class  = class_rows(ambiguous_evt);
+
+    // The class of a consume comes from the committing input, which the
+    // crossbar entry names.
+    always_comb begin
+      for (int o = 0; o < P; o++) begin
+        for (int c = 0; c < C; c++) begin
+          ambiguous_hit[o][c] = |(ambiguous_output[o] & ambiguous_class[c]);
         end
       end
-      for (int n = 0; n < CHUNK; n++) begin
-        cancel_output[n] = cancel_chunk[n].valid ? P'(1) << cancel_chunk[n].out_port : '0;
-        cancel_class[n]  = C'(1) << cancel_chunk[n].tclass;
+      for (int e = 0; e < E; e++) begin
+        for (int o = 0; o < P; o++) begin
+          engine_consume[e][o] = commit_xbar[e][o].valid
+                               ? C'(1) << commit[e][commit_xbar[e][o].in_port[INDEX_W-1:0]].tclass
+                               : '0;
+        end
       end
-      for (int i = 0; i < P; i++) begin
-        missed_output[i]    = (res_evt[i].valid && res_evt[i].missed)
-                            ? P'(1) << res_evt[i].out_port : '0;
-        ambiguous_output[i] = (res_evt[i].valid && res_evt[i].ambiguous)
-                            ? P'(1) << res_evt[i].out_port : '0;
-        event_class[i] = C'(1) << res_evt[i].tclass;
-      end
+      consume = '0;
+      for (int e = 0; e < E; e++) consume |= engine_consume[e];
     end
 
     // =========================================================================
     // Credit counters and audits
     // =========================================================================
 
-    lps_audit_state_e [P-1:0][C-1:0]               audit_state;
     logic             [P-1:0][C-1:0][ TIMER_W-1:0] audit_timer;
     logic             [P-1:0][C-1:0][CREDIT_W-1:0] credit_q;
-    logic             [P-1:0][C-1:0][CANCEL_W-1:0] cancel_pending;
-    logic             [P-1:0][C-1:0][CANCEL_W-1:0] cancel_count;
-    logic             [P-1:0][C-1:0]               consume;
-    logic             [P-1:0]                      was_up;
-    logic                                          word_slot;
+    logic             [P-1:0][C-1:0][CREDIT_W-1:0] credit_d;
+    logic             [P-1:0][C-1:0][CREDIT_W-1:0] credit_hold;
+    logic             [P-1:0][C-1:0]               take;
+    logic             [P-1:0][C-1:0]               ok_d;
+    lps_audit_state_e [P-1:0][C-1:0]               state_d;
+    logic             [P-1:0][C-1:0][ TOTAL_W-1:0] total;
+    logic             [P-1:0][C-1:0]               overflow;
+    logic             [P-1:0][C-1:0]               class_ok_q;
+    logic             [P-1:0][C-1:0]               mask_done;
+    logic             [P-1:0][C-1:0]               audit_start;
 
-    // Link words, flow control and cancellations take effect at the edge
-    // ending the engine A commit phase. That places them after the commit of
-    // m_s and before the sampling of m_s+1, where the slot order puts step 1.
-    assign word_slot = phase == PH_COMMIT_A;
-
-    for (genvar o = 0; o < P; o++) begin : g_output
-      logic [C-1:0][       P-1:0] consume_hit;
-      logic [C-1:0][   CHUNK-1:0] cancel_hit;
-      logic [C-1:0][       P-1:0] missed_hit;
-      logic [C-1:0][       P-1:0] ambiguous_hit;
-      logic                       came_up;
-      logic [C-1:0]               audit_start;
-      logic [C-1:0]               word_fc;
-      logic [C-1:0]               word_empty;
-      logic [C-1:0]               mask_done;
-      logic [C-1:0][    FC_W-1:0] fc_last;
-      logic [C-1:0][   SUM_W-1:0] credit_sum;
-      logic [C-1:0][CREDIT_W-1:0] credit_capped;
-
-      // hits on this output
-      always_comb begin
+    always_comb begin
+      for (int o = 0; o < P; o++) begin
         for (int c = 0; c < C; c++) begin
-          for (int n = 0; n < CHUNK; n++) begin
-            cancel_hit[c][n] = cancel_output[n][o] && cancel_class[n][c];
-          end
-          for (int i = 0; i < P; i++) begin
-            consume_hit[c][i]   = commit_output[i][o] && commit_class[i][c];
-            missed_hit[c][i]    = missed_output[i][o] && event_class[i][c];
-            ambiguous_hit[c][i] = ambiguous_output[i][o] && event_class[i][c];
-          end
+          audit_start[o][c] = came_up[o] || ambiguous_hit[o][c];
+          mask_done[o][c] = audit_state[o][c] == AUDIT_EMPTY
+                         || (audit_state[o][c] == AUDIT_MASK
+                             && audit_timer[o][c] == TIMER_W'(MASK_SLOTS - 1));
+          total[o][c] = TOTAL_W'(credit_q[o][c]) + TOTAL_W'(sum_q[o][c]);
+          overflow[o][c] = add_slot && audit_state[o][c] == AUDIT_IDLE && sum_q[o][c] != '0
+                        && total[o][c] > TOTAL_W'(global_cfg.credit_cap);
         end
       end
+    end
 
-      assign came_up = word_slot && link[o].up && !was_up[o];
-
-      always_comb begin
+    // An audit start or end wins over a consume of the same edge. Consumes
+    // and the add fall in different phases. The consume arrives late from
+    // validation, so it only steers the last mux.
+    always_comb begin
+      for (int o = 0; o < P; o++) begin
         for (int c = 0; c < C; c++) begin
-          consume[o][c] = |consume_hit[c];
-          cancel_count[o][c] = CANCEL_W'($countones(cancel_hit[c]));
-          audit_start[c] = came_up || |ambiguous_hit[c];
+          credit_hold[o][c] = credit_q[o][c];
+          state_d[o][c]     = audit_state[o][c];
 
-          word_fc[c] = word_slot && link[o].up && link[o].fc_valid
-                    && link[o].fc_class == CLASS_W'(c);
-          word_empty[c] = word_fc[c] && link[o].egress_empty;
-          mask_done[c] = audit_state[o][c] == AUDIT_EMPTY
-                      || (audit_state[o][c] == AUDIT_MASK
-                          && audit_timer[o][c] == TIMER_W'(MASK_SLOTS - 1));
+          if (audit_start[o][c]) begin
+            credit_hold[o][c] = '0;
+            state_d[o][c]     = AUDIT_MASK;
+          end else if (audit_state[o][c] != AUDIT_IDLE) begin
+            if (word_slot && mask_done[o][c] && word_empty[o][c]) begin
+              credit_hold[o][c] = global_cfg.credit_cap;
+              state_d[o][c]     = AUDIT_IDLE;
+            end else if (word_slot && mask_done[o][c]) begin
+              state_d[o][c] = AUDIT_EMPTY;
+            end
+          end else if (overflow[o][c]) begin
+            credit_hold[o][c] = global_cfg.credit_cap;
+          end else if (add_slot) begin
+            credit_hold[o][c] = total[o][c][CREDIT_W-1:0];
+          end
+
+          take[o][c] = consume[o][c] && !audit_start[o][c] && audit_state[o][c] == AUDIT_IDLE;
+          credit_d[o][c] = take[o][c] ? credit_q[o][c] - 1'b1 : credit_hold[o][c];
+          ok_d[o][c] = take[o][c] ? credit_q[o][c] > CREDIT_W'(1)
+                                  : credit_hold[o][c] != '0 && state_d[o][c] == AUDIT_IDLE;
         end
       end
+    end
 
-      // returns first, then the commit
-      always_comb begin
-        for (int c = 0; c < C; c++) begin
-          credit_sum[c] = SUM_W'(credit_q[o][c]) + SUM_W'(MISSED_W'($countones(missed_hit[c])));
-          if (word_slot) begin
-            credit_sum[c] += SUM_W'(cancel_pending[o][c]) + SUM_W'(cancel_count[o][c]);
-          end
-          if (word_fc[c]) begin
-            credit_sum[c] += SUM_W'(FC_W'(link[o].egress_fc - fc_last[c]));
-          end
-          if (consume[o][c] && credit_sum[c] != '0) begin
-            credit_sum[c] -= 1'b1;
-          end
-
-          if (credit_sum[c] > SUM_W'(global_cfg.credit_cap)) begin
-            credit_capped[c] = global_cfg.credit_cap;
-          end else begin
-            credit_capped[c] = credit_sum[c][CREDIT_W-1:0];
-          end
-        end
-      end
-
-      // baselines and pending cancellations
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          was_up[o]         <= 1'b0;
-          fc_last           <= '0;
-          cancel_pending[o] <= '0;
-        end else begin
-          if (word_slot) was_up[o] <= link[o].up;
-
-          for (int c = 0; c < C; c++) begin
-            if (word_fc[c]) fc_last[c] <= link[o].egress_fc;
-
-            if (word_slot) cancel_pending[o][c] <= '0;
-            else cancel_pending[o][c] <= cancel_pending[o][c] + cancel_count[o][c];
-          end
-        end
-      end
-
-      // credit and audit state
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        for (int o = 0; o < P; o++) begin
           for (int c = 0; c < C; c++) begin
             audit_state[o][c] <= AUDIT_IDLE;
+            credit_q[o][c]    <= CAP_RESET;
           end
-          audit_timer[o] <= '0;
-          credit_q[o]    <= '0;
-        end else begin
+        end
+        audit_timer <= '0;
+        class_ok_q  <= '0;
+        credit_err  <= '0;
+      end else begin
+        audit_state <= state_d;
+        credit_q    <= credit_d;
+        for (int o = 0; o < P; o++) begin
+          credit_err[o] <= |overflow[o];
           for (int c = 0; c < C; c++) begin
-            if (audit_start[c]) begin
-              audit_state[o][c] <= AUDIT_MASK;
+            class_ok_q[o][c] <= ok_d[o][c];
+            if (audit_start[o][c]) begin
               audit_timer[o][c] <= '0;
-              credit_q[o][c]    <= '0;
-            end else if (audit_state[o][c] == AUDIT_IDLE) begin
-              credit_q[o][c] <= credit_capped[c];
-            end else if (word_slot) begin
-              if (mask_done[c] && word_empty[c]) begin
-                audit_state[o][c] <= AUDIT_IDLE;
-                credit_q[o][c]    <= global_cfg.credit_cap;
-              end else if (mask_done[c]) begin
-                audit_state[o][c] <= AUDIT_EMPTY;
-              end else begin
-                audit_timer[o][c] <= audit_timer[o][c] + 1'b1;
-              end
+            end else if (word_slot && audit_state[o][c] == AUDIT_MASK && !mask_done[o][c]) begin
+              audit_timer[o][c] <= audit_timer[o][c] + 1'b1;
             end
           end
         end
       end
+    end
 
-      // status
-      always_comb begin
+    // =========================================================================
+    // Status
+    // =========================================================================
+
+    always_comb begin
+      for (int o = 0; o < P; o++) begin
         audit[o] = '0;
         for (int c = 0; c < C; c++) begin
-          class_ok[o][c] = credit_q[o][c] != '0 && audit_state[o][c] == AUDIT_IDLE;
-          audit[o][c]    = audit_state[o][c] != AUDIT_IDLE;
+          audit[o][c] = audit_state[o][c] != AUDIT_IDLE;
         end
       end
     end
 
-    assign credit = credit_q;
+    assign class_ok = class_ok_q;
+    assign credit   = credit_q;
 
     for (genvar e = 0; e < E; e++) begin : g_engine
-      assign credit_ok[e] = class_ok;
+      assign credit_ok[e] = class_ok_q;
     end
 
     logic unused_inputs;
-    assign unused_inputs = ^{link, global_cfg};
+    assign unused_inputs = ^{link, commit};
 
   end
 
@@ -292,50 +406,60 @@ module lps_credit
 `ifndef SYNTHESIS
   if (E > 1) begin : g_check
     logic [CREDIT_W-1:0]        cap_last;
-    logic                       cap_steady;
+    logic                       cap_lowered;
     logic [       P-1:0][C-1:0] over_cap;
     logic [       P-1:0][C-1:0] consume_empty;
-    logic [       P-1:0][C-1:0] consume_twice;
     logic [       P-1:0][C-1:0] audit_credit;
     logic [       P-1:0][C-1:0] timer_over;
-    logic [       P-1:0][C-1:0] cancel_over;
     logic [       E-1:0]        engine_commits;
+    logic [       P-1:0]        cancel_up;
+    logic                       missed_none;
 
-    // a lowered capacity clips the counters one cycle later
+    // A lowered capacity leaves higher counters until their next add.
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) cap_last <= '0;
-      else cap_last <= global_cfg.credit_cap;
-    end
-
-    assign cap_steady = cap_last == global_cfg.credit_cap;
-
-    for (genvar o = 0; o < P; o++) begin : g_output
-      always_comb begin
-        for (int c = 0; c < C; c++) begin
-          over_cap[o][c] = cap_steady && g_credit.credit_q[o][c] > global_cfg.credit_cap;
-          consume_empty[o][c] = g_credit.consume[o][c] && g_credit.credit_q[o][c] == '0;
-          consume_twice[o][c] = $countones(g_credit.g_output[o].consume_hit[c]) > 1;
-          audit_credit[o][c]  = g_credit.audit_state[o][c] != AUDIT_IDLE
-                             && g_credit.credit_q[o][c] != '0;
-          timer_over[o][c] = g_credit.audit_timer[o][c] > TIMER_W'(MASK_SLOTS - 1);
-          cancel_over[o][c]   = !g_credit.word_slot
-                             && int'(g_credit.cancel_pending[o][c])
-                              + int'(g_credit.cancel_count[o][c]) > int'(GRANTS);
-        end
+      if (!rst_n) begin
+        cap_last    <= CREDIT_W'(128);
+        cap_lowered <= 1'b0;
+      end else begin
+        cap_last <= global_cfg.credit_cap;
+        if (global_cfg.credit_cap < cap_last) cap_lowered <= 1'b1;
       end
     end
 
     always_comb begin
+      for (int o = 0; o < P; o++) begin
+        cancel_up[o] = 1'b0;
+        for (int e = 0; e < E; e++) cancel_up[o] |= cancelled[e][o].valid && link[o].up;
+        for (int c = 0; c < C; c++) begin
+          over_cap[o][c] = !cap_lowered && g_credit.credit_q[o][c] > global_cfg.credit_cap;
+          consume_empty[o][c] = g_credit.consume[o][c] && g_credit.credit_q[o][c] == '0;
+          audit_credit[o][c] = g_credit.audit_state[o][c] != AUDIT_IDLE
+                            && g_credit.credit_q[o][c] != '0;
+          timer_over[o][c] = g_credit.audit_timer[o][c] > TIMER_W'(MASK_SLOTS - 1);
+        end
+      end
+      missed_none = 1'b1;
+      for (int i = 0; i < P; i++) missed_none &= !(res_evt[i].valid && res_evt[i].missed);
       for (int e = 0; e < E; e++) begin
         engine_commits[e] = 1'b0;
-        for (int i = 0; i < P; i++) begin
-          engine_commits[e] |= commit[e][i].valid;
-        end
+        for (int o = 0; o < P; o++) engine_commits[e] |= commit_xbar[e][o].valid;
       end
     end
 
     a_cancel_in_last_phase :
-    assert property (@(posedge clk) disable iff (!rst_n) g_credit.cancel_any |-> phase == PH_CANCEL);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (|cancelled) |-> phase == PH_CANCEL_A);
+
+    a_cancel_link_down :
+    assert property (@(posedge clk) disable iff (!rst_n) cancel_up == '0);
+
+    a_no_return_in_phase_3 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      phase == PH_COMMIT_A |-> g_credit.event_next == '0);
+
+    a_missed_in_window :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      phase inside {PH_CANCEL_A, PH_CANCEL_B, PH_COMMIT_A} |-> missed_none);
 
     a_one_engine_commits :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_commits));
@@ -346,17 +470,14 @@ module lps_credit
     a_commit_has_credit :
     assert property (@(posedge clk) disable iff (!rst_n) consume_empty == '0);
 
-    a_one_commit_per_class :
-    assert property (@(posedge clk) disable iff (!rst_n) consume_twice == '0);
+    a_no_credit_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) credit_err == '0);
 
     a_audit_holds_zero :
     assert property (@(posedge clk) disable iff (!rst_n) audit_credit == '0);
 
     a_audit_timer_range :
     assert property (@(posedge clk) disable iff (!rst_n) timer_over == '0);
-
-    a_cancel_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) cancel_over == '0);
   end
 `endif
 

@@ -121,9 +121,9 @@ module lps_top
     assign link_down[p] = link[p].went_down;
 
     always_comb begin
-      port_events[p]           = rx_events[p];
-      port_events[p].missed    = res_evt[p].valid && res_evt[p].missed;
-      port_events[p].ambiguous = res_evt[p].valid && res_evt[p].ambiguous;
+      port_events[p]            = rx_events[p];
+      port_events[p].missed     = res_evt[p].valid && res_evt[p].missed;
+      port_events[p].ambiguous  = res_evt[p].valid && res_evt[p].ambiguous;
       port_events[p].credit_err = credit_err[p];
     end
 
@@ -166,22 +166,21 @@ module lps_top
   lps_credit #(
       .CFG(CFG)
   ) u_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .phase     (phase),
-      .link      (link),
-      .global_cfg(global_cfg),
-      .commit    (commit),
-      .res_evt   (res_evt),
-      .cancelled (cancelled),
-      .class_ok  (class_ok),
-      .credit_ok (credit_ok),
-      .credit    (credit),
-      .audit     (audit)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .phase      (phase),
+      .link       (link),
+      .global_cfg (global_cfg),
+      .commit     (commit),
+      .commit_xbar(commit_xbar),
+      .res_evt    (res_evt),
+      .cancelled  (cancelled),
+      .class_ok   (class_ok),
+      .credit_ok  (credit_ok),
+      .credit     (credit),
+      .audit      (audit),
+      .credit_err (credit_err)
   );
-
-  // driven by lps_credit once its returns are summed per slot
-  assign credit_err = '0;
 
   // ===========================================================================
   // Requests and matching engines
