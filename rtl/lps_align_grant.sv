@@ -202,15 +202,20 @@ module lps_align_grant
   // ===========================================================================
 
   // Engine B commits in phase 7 itself. A zero-delay port takes its record
-  // straight from the commit.
+  // straight from the commit, whose fields are settled before validation. The
+  // fields are passed on raw and only the valid bit carries the late result.
   always_comb begin
     for (int e = 0; e < E; e++) begin
       for (int p = 0; p < P; p++) begin
         lps_grant_t rec;
         rec = delayed[e][p];
-        if (E > 1 && e == E - 1 && zero_delay[p]) rec = known[p] ? clean(commit[e][p]) : '0;
-        tx_rec[e][p]    = link_up[p] ? rec : '0;
-        cancelled[e][p] = (phase == PH_LAST && !link_up[p]) ? rec : '0;
+        if (E > 1 && e == E - 1 && zero_delay[p]) begin
+          rec       = commit[e][p];
+          rec.valid = known[p] && commit[e][p].valid;
+        end
+        tx_rec[e][p]       = rec;
+        tx_rec[e][p].valid = link_up[p] && rec.valid;
+        cancelled[e][p]    = (phase == PH_LAST && !link_up[p]) ? clean(rec) : '0;
       end
     end
   end

@@ -38,32 +38,42 @@ module lps_grant_tx
   // Word encoding
   // ===========================================================================
 
-  // Grant B of a zero-delay port arrives late in phase 7 from engine B's
-  // commit. Because the CRC is affine in the data, grant B gets its own short
-  // XOR tree, which is folded into the CRC of the rest of the word.
+  // Grant B of a zero-delay port is validated in phase 7 itself. Its fields
+  // settle early, so the CRC is built both with and without it and the late
+  // valid bit only selects. The CRC is affine, so grant B adds its own term.
   lps_grant_word_t [    P-1:0] word_next;
   logic            [SEQ_W-1:0] next_seq;
 
   assign next_seq = SEQ_W'(slot) + 1'b1;
 
   for (genvar p = 0; p < P; p++) begin : g_encode
-    lps_grant_word_t early;
-    lps_grant_word_t late;
+    lps_grant_word_t             base;
+    lps_grant_word_t             with_b;
+    logic                        b_valid;
+    logic            [CRC_W-1:0] base_crc;
+    logic            [CRC_W-1:0] b_term;
 
     always_comb begin
-      early         = '0;
-      early.seq     = next_seq;
-      early.marker  = link[p].marker_req;
-      early.grant_a = clean(tx_rec[0][p]);
+      base         = '0;
+      base.seq     = next_seq;
+      base.marker  = link[p].marker_req;
+      base.grant_a = clean(tx_rec[0][p]);
 
-      late          = '0;
-      late.grant_b  = (E > 1) ? clean(tx_rec[E-1][p]) : '0;
+      with_b       = '0;
+      b_valid      = 1'b0;
+      if (E > 1) begin
+        with_b.grant_b       = tx_rec[E-1][p];
+        with_b.grant_b.valid = 1'b1;
+        b_valid              = tx_rec[E-1][p].valid;
+      end
+
+      base_crc = lps_crc16(base[WORD_W-1:CRC_W]);
+      b_term   = lps_crc16(with_b[WORD_W-1:CRC_W]) ^ CRC_OF_ZERO;
     end
 
     always_comb begin
-      word_next[p] = early | late;
-      word_next[p].crc = lps_crc16(early[WORD_W-1:CRC_W]) ^ lps_crc16(late[WORD_W-1:CRC_W]) ^
-          CRC_OF_ZERO;
+      word_next[p]     = b_valid ? base | with_b : base;
+      word_next[p].crc = b_valid ? base_crc ^ b_term : base_crc;
     end
   end
 
@@ -114,6 +124,10 @@ module lps_grant_tx
       tx_valid[p] |-> tx_word[p][CRC_W-1:0] == lps_crc16(
         tx_word[p][WORD_W-1:CRC_W]
     ));
+
+    a_tx_grants_need_link :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid[p] && !link[p].up |-> !word_q[p].grant_a.valid && !word_q[p].grant_b.valid);
 
     a_tx_reserved_zero :
     assert property (@(posedge clk) disable iff (!rst_n) tx_valid[p] |-> word_q[p].reserved == '0);
