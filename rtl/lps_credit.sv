@@ -36,7 +36,10 @@ module lps_credit
   localparam logic [CREDIT_W-1:0] CAP_RESET = CREDIT_W'(128);
 
   localparam int unsigned INDEX_W = $clog2(P);
-  localparam int unsigned GROUP = (P < 16) ? P : 16;
+  localparam int unsigned LOW_W = INDEX_W / 2;
+  localparam int unsigned LOW_ROWS = 2 ** LOW_W;
+  localparam int unsigned HIGH_ROWS = P / LOW_ROWS;
+  localparam int unsigned GROUP = (P < 32) ? P : 32;
   localparam int unsigned GROUPS = P / GROUP;
   localparam int unsigned PART_W = $clog2(GROUP + 1);
   localparam int unsigned SUM_W = $clog2(SLOT_CYCLES * P + 2 ** FC_W);
@@ -75,6 +78,14 @@ module lps_credit
     // Return events
     // =========================================================================
 
+    function automatic lps_grant_t res_grant(input lps_res_evt_t evt, input logic kind);
+      lps_grant_t rec;
+      rec.valid    = evt.valid && kind;
+      rec.out_port = evt.out_port;
+      rec.tclass   = evt.tclass;
+      return rec;
+    endfunction
+
     lps_grant_t [P-1:0] cancel_b;
     lps_grant_t [P-1:0] event_next;
     lps_grant_t [P-1:0] event_q;
@@ -89,9 +100,7 @@ module lps_credit
 
     always_comb begin
       for (int i = 0; i < P; i++) begin
-        event_next[i] = res_evt[i].valid && res_evt[i].missed ? lps_grant_t
-'{valid: 1'b1, out_port: res_evt[i].out_port, tclass: res_evt[i].tclass}
-        : '0;
+        event_next[i] = res_grant(res_evt[i], res_evt[i].missed);
         if (phase == PH_CANCEL_A) event_next[i] = cancelled[0][i];
         if (phase == PH_CANCEL_B) event_next[i] = cancel_b[i];
       end
@@ -109,20 +118,28 @@ module lps_credit
     // Input rows
     // =========================================================================
 
-    // Every field bit becomes one row over the inputs, and each (output,
-    // class) bin is then an AND of rows.
+    // Every field bit becomes one row over the inputs. The output field is
+    // decoded in two halves, and each output row is the AND of one row of
+    // each half.
     function automatic logic [P-1:0][P-1:0] output_rows(input lps_grant_t [P-1:0] events);
-      logic [INDEX_W-1:0][P-1:0] bit_row;
-      logic [      P-1:0]        valid_row;
-      logic [      P-1:0][P-1:0] rows;
+      logic [  INDEX_W-1:0][P-1:0] bit_row;
+      logic [ LOW_ROWS-1:0][P-1:0] low_row;
+      logic [HIGH_ROWS-1:0][P-1:0] high_row;
+      logic [        P-1:0][P-1:0] rows;
       for (int i = 0; i < P; i++) begin
-        valid_row[i] = events[i].valid;
         for (int b = 0; b < INDEX_W; b++) bit_row[b][i] = events[i].out_port[b];
       end
-      for (int o = 0; o < P; o++) begin
-        rows[o] = valid_row;
-        for (int b = 0; b < INDEX_W; b++) rows[o] &= o[b] ? bit_row[b] : ~bit_row[b];
+      for (int l = 0; l < LOW_ROWS; l++) begin
+        low_row[l] = '1;
+        for (int b = 0; b < LOW_W; b++) low_row[l] &= l[b] ? bit_row[b] : ~bit_row[b];
       end
+      for (int h = 0; h < HIGH_ROWS; h++) begin
+        for (int i = 0; i < P; i++) high_row[h][i] = events[i].valid;
+        for (int b = 0; b < INDEX_W - LOW_W; b++) begin
+          high_row[h] &= h[b] ? bit_row[LOW_W+b] : ~bit_row[LOW_W+b];
+        end
+      end
+      for (int o = 0; o < P; o++) rows[o] = low_row[o%LOW_ROWS] & high_row[o/LOW_ROWS];
       return rows;
     endfunction
 
@@ -140,6 +157,8 @@ module lps_credit
 
     logic [P-1:0][P-1:0]                         event_output;
     logic [C-1:0][P-1:0]                         event_class;
+    logic [P-1:0][C-1:0][     P-1:0]             bin_inputs;
+    logic [P-1:0][C-1:0][GROUPS-1:0][PART_W-1:0] part_next;
     logic [P-1:0][C-1:0][GROUPS-1:0][PART_W-1:0] part_q;
     logic [P-1:0][C-1:0][ SUM_W-1:0]             sum_q;
     logic [P-1:0][C-1:0][ SUM_W-1:0]             sum_next;
@@ -147,18 +166,22 @@ module lps_credit
     assign event_output = output_rows(event_q);
     assign event_class  = class_rows(event_q);
 
+    always_comb begin
+      for (int o = 0; o < P; o++) begin
+        for (int c = 0; c < C; c++) begin
+          bin_inputs[o][c] = event_output[o] & event_class[c];
+          for (int g = 0; g < GROUPS; g++) begin
+            part_next[o][c][g] = PART_W'($countones(bin_inputs[o][c][g*GROUP+:GROUP]));
+          end
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         part_q <= '0;
       end else begin
-        for (int o = 0; o < P; o++) begin
-          for (int c = 0; c < C; c++) begin
-            for (int g = 0; g < GROUPS; g++) begin
-              part_q[o][c][g] <= PART_W
-                  '($countones(event_output[o][g*GROUP+:GROUP] & event_class[c][g*GROUP+:GROUP]));
-            end
-          end
-        end
+        part_q <= part_next;
       end
     end
 
@@ -253,11 +276,7 @@ module lps_credit
     logic       [P-1:0][C-1:0]        consume;
 
     always_comb begin
-      for (int i = 0; i < P; i++) begin
-        ambiguous_evt[i] = res_evt[i].valid && res_evt[i].ambiguous ? lps_grant_t
-'{valid: 1'b1, out_port: res_evt[i].out_port, tclass: res_evt[i].tclass}
-        : '0;
-      end
+      for (int i = 0; i < P; i++) ambiguous_evt[i] = res_grant(res_evt[i], res_evt[i].ambiguous);
     end
 
     assign ambiguous_output = output_rows(ambiguous_evt);
@@ -414,6 +433,7 @@ module lps_credit
     logic [       E-1:0]        engine_commits;
     logic [       P-1:0]        cancel_up;
     logic                       missed_none;
+    logic                       event_any;
 
     // A lowered capacity leaves higher counters until their next add.
     always_ff @(posedge clk or negedge rst_n) begin
@@ -439,6 +459,8 @@ module lps_credit
         end
       end
       missed_none = 1'b1;
+      event_any   = 1'b0;
+      for (int i = 0; i < P; i++) event_any |= g_credit.event_next[i].valid;
       for (int i = 0; i < P; i++) missed_none &= !(res_evt[i].valid && res_evt[i].missed);
       for (int e = 0; e < E; e++) begin
         engine_commits[e] = 1'b0;
@@ -447,15 +469,13 @@ module lps_credit
     end
 
     a_cancel_in_last_phase :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (|cancelled) |-> phase == PH_CANCEL_A);
+    assert property (@(posedge clk) disable iff (!rst_n) (|cancelled) |-> phase == PH_CANCEL_A);
 
     a_cancel_link_down :
     assert property (@(posedge clk) disable iff (!rst_n) cancel_up == '0);
 
     a_no_return_in_phase_3 :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      phase == PH_COMMIT_A |-> g_credit.event_next == '0);
+    assert property (@(posedge clk) disable iff (!rst_n) phase == PH_COMMIT_A |-> !event_any);
 
     a_missed_in_window :
     assert property (@(posedge clk) disable iff (!rst_n)
