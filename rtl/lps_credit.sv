@@ -268,12 +268,13 @@ module lps_credit
     // Audit and commit decode
     // =========================================================================
 
-    logic       [P-1:0][P-1:0]        ambiguous_output;
-    logic       [C-1:0][P-1:0]        ambiguous_class;
-    lps_grant_t [P-1:0]               ambiguous_evt;
-    logic       [P-1:0][C-1:0]        ambiguous_hit;
-    logic       [E-1:0][P-1:0][C-1:0] engine_consume;
-    logic       [P-1:0][C-1:0]        consume;
+    logic       [P-1:0][P-1:0] ambiguous_output;
+    logic       [C-1:0][P-1:0] ambiguous_class;
+    lps_grant_t [P-1:0]        ambiguous_evt;
+    logic       [P-1:0][C-1:0] ambiguous_hit;
+    lps_grant_t [P-1:0]        commit_engine;
+    lps_xbar_t  [P-1:0]        xbar_engine;
+    logic       [P-1:0][C-1:0] consume;
 
     always_comb begin
       for (int i = 0; i < P; i++) ambiguous_evt[i] = res_grant(res_evt[i], res_evt[i].ambiguous);
@@ -282,23 +283,24 @@ module lps_credit
     assign ambiguous_output = output_rows(ambiguous_evt);
     assign ambiguous_class  = class_rows(ambiguous_evt);
 
-    // The class of a consume comes from the committing input, which the
-    // crossbar entry names.
     always_comb begin
       for (int o = 0; o < P; o++) begin
         for (int c = 0; c < C; c++) begin
           ambiguous_hit[o][c] = |(ambiguous_output[o] & ambiguous_class[c]);
         end
       end
-      for (int e = 0; e < E; e++) begin
-        for (int o = 0; o < P; o++) begin
-          engine_consume[e][o] = commit_xbar[e][o].valid
-                               ? C'(1) << commit[e][commit_xbar[e][o].in_port[INDEX_W-1:0]].tclass
-                               : '0;
-        end
+    end
+
+    // The engines commit in different phases, so one class mux serves both.
+    // Its select is the early crossbar entry, and the late valid bits only
+    // gate the result.
+    always_comb begin
+      commit_engine = (phase == PH_COMMIT_B) ? commit[E-1] : commit[0];
+      xbar_engine   = (phase == PH_COMMIT_B) ? commit_xbar[E-1] : commit_xbar[0];
+      for (int o = 0; o < P; o++) begin
+        consume[o] = commit_xbar[0][o].valid || commit_xbar[E-1][o].valid
+                   ? C'(1) << commit_engine[xbar_engine[o].in_port[INDEX_W-1:0]].tclass : '0;
       end
-      consume = '0;
-      for (int e = 0; e < E; e++) consume |= engine_consume[e];
     end
 
     // =========================================================================
