@@ -10,17 +10,19 @@ module lps_match
     localparam int unsigned P = CFG.ports,
     localparam int unsigned C = CFG.classes
 ) (
-    input  logic                                      clk,
-    input  logic                                      rst_n,
-    input  logic          [PHASE_W-1:0]               phase,
-    input  logic          [ SLOT_W-1:0]               slot,
-    input  lps_pair_req_t [      P-1:0][P-1:0]        pair_req,
-    input  logic          [      P-1:0][P-1:0][C-1:0] nonempty,
-    input  logic          [      P-1:0][C-1:0]        credit_ok,
-    output lps_grant_t    [      P-1:0]               accept,
-    output lps_grant_t    [      P-1:0]               commit,
-    output lps_xbar_t     [      P-1:0]               commit_xbar,
-    output logic                                      commit_strobe
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic       [PHASE_W-1:0]               phase,
+    input  logic       [ SLOT_W-1:0]               slot,
+    input  logic       [      P-1:0][P-1:0]        req_full,
+    input  logic       [      P-1:0][P-1:0]        req_first,
+    input  logic       [CLASS_W-1:0][P-1:0][P-1:0] req_class,
+    input  logic       [      P-1:0][P-1:0][C-1:0] nonempty,
+    input  logic       [      P-1:0][C-1:0]        credit_ok,
+    output lps_grant_t [      P-1:0]               accept,
+    output lps_grant_t [      P-1:0]               commit,
+    output lps_xbar_t  [      P-1:0]               commit_xbar,
+    output logic                                   commit_strobe
 );
 
   // ===========================================================================
@@ -49,13 +51,7 @@ module lps_match
     STEP_COMMIT  = 3'd7
   } step_e;
 
-  // requests of one arbiter, split at its start position
-  typedef struct packed {
-    logic [P-1:0] ahead;
-    logic [P-1:0] wrapped;
-  } split_t;
-
-  typedef split_t [TIERS-1:0] tiered_t;
+  typedef logic [P*P-1:0] matrix_t;
 
   if (P < 4 || P > (1 << PORT_W) || (1 << INDEX_W) != P) begin : g_check_ports
     $error("lps_match: ports must be a power of two from 4 to 64");
@@ -70,6 +66,53 @@ module lps_match
   end
 
   // ===========================================================================
+  // Transpose
+  // ===========================================================================
+
+  // upper-right blocks of step k
+  function automatic matrix_t transpose_mask(input int unsigned step);
+    matrix_t     mask;
+    int unsigned size;
+    size = 1 << step;
+    mask = ((matrix_t'(1) << size) - matrix_t'(1)) << size;
+    for (int unsigned span = 2 * size; span < P; span = span * 2) begin
+      mask |= mask << span;
+    end
+    for (int unsigned span = P; span < P * size; span = span * 2) begin
+      mask |= mask << span;
+    end
+    for (int unsigned span = 2 * P * size; span < P * P; span = span * 2) begin
+      mask |= mask << span;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [INDEX_W-1:0][P*P-1:0] transpose_masks();
+    logic [INDEX_W-1:0][P*P-1:0] masks;
+    for (int unsigned step = 0; step < INDEX_W; step++) begin
+      masks[step] = transpose_mask(step);
+    end
+    return masks;
+  endfunction
+
+  localparam logic [INDEX_W-1:0][P*P-1:0] TRANSPOSE_MASK = transpose_masks();
+
+  // Swap blocks across the diagonal with constant shifts and masks. This is
+  // wiring after synthesis and keeps the simulator off per-bit code.
+  function automatic matrix_t transpose(input matrix_t value);
+    matrix_t     result;
+    int unsigned distance;
+    result = value;
+    for (int unsigned step = 0; step < INDEX_W; step++) begin
+      distance = (P - 1) << step;
+      result = (result & ~(TRANSPOSE_MASK[step] | (TRANSPOSE_MASK[step] << distance)))
+             | ((result & TRANSPOSE_MASK[step]) << distance)
+             | ((result >> distance) & TRANSPOSE_MASK[step]);
+    end
+    return result;
+  endfunction
+
+  // ===========================================================================
   // Step decode
   // ===========================================================================
 
@@ -77,51 +120,48 @@ module lps_match
   logic  sampling;
   logic  grant_step;
   logic  accept_step;
+  logic  later_iteration;
   logic  commit_phase;
 
-  assign step         = step_e'(phase - SAMPLE_PHASE);
-  assign sampling     = (step == STEP_SAMPLE);
-  assign grant_step   = (step == STEP_GRANT1) || (step == STEP_GRANT2) || (step == STEP_GRANT3);
-  assign accept_step  = (step == STEP_ACCEPT1) || (step == STEP_ACCEPT2) || (step == STEP_ACCEPT3);
+  assign step = step_e'(phase - SAMPLE_PHASE);
+  assign sampling = (step == STEP_SAMPLE);
+  assign grant_step = (step == STEP_GRANT1) || (step == STEP_GRANT2) || (step == STEP_GRANT3);
+  assign accept_step = (step == STEP_ACCEPT1) || (step == STEP_ACCEPT2) || (step == STEP_ACCEPT3);
+  assign later_iteration = (step != STEP_GRANT1);
   assign commit_phase = (phase == COMMIT_PHASE);
 
   // ===========================================================================
   // State
   // ===========================================================================
 
-  logic    [          P-1:0][INDEX_W-1:0]              grant_ptr;
-  logic    [          P-1:0][INDEX_W-1:0]              accept_ptr;
+  logic [          P-1:0][INDEX_W-1:0]        grant_ptr;
+  logic [          P-1:0][INDEX_W-1:0]        accept_ptr;
 
-  // sampled per matching
-  logic                                                diagonal;
-  tiered_t [          P-1:0]                           req_work;
-  logic    [          P-1:0][  TIERS-1:0][      P-1:0] req_full;
-  logic    [          P-1:0][      P-1:0][CLASS_W-1:0] pair_class;
-  logic    [          P-1:0][INDEX_W-1:0]              accept_start;
+  // sampled per matching, rows are outputs and bits are inputs
+  logic                                       diagonal;
+  logic [          P-1:0][      P-1:0]        full_col;
+  logic [          P-1:0][      P-1:0]        first_col;
+  logic [    CLASS_W-1:0][      P-1:0][P-1:0] class_col;
+  logic [          P-1:0][INDEX_W-1:0]        grant_start;
+  logic [          P-1:0][INDEX_W-1:0]        accept_start;
 
-  // iteration results
-  tiered_t [          P-1:0]                           offer;
-  logic    [          P-1:0][      P-1:0]              accept_onehot;
-  logic    [          P-1:0]                           accept_first;
-  logic    [          P-1:0]                           output_matched;
-  logic    [          P-1:0][INDEX_W-1:0]              xbar_input;
-  logic    [          P-1:0][CLASS_W-1:0]              xbar_class;
-  logic    [          P-1:0]                           xbar_first;
+  // The offer of each output stays in place once it is accepted and then
+  // serves as the crossbar record of that output.
+  logic [          P-1:0]                     offer_valid;
+  logic [          P-1:0][INDEX_W-1:0]        offer_input;
+  logic [    CLASS_W-1:0][      P-1:0]        offer_class;
+  logic [          P-1:0]                     offer_first;
+  logic [          P-1:0]                     accept_first;
 
   // ===========================================================================
   // Request sampling
   // ===========================================================================
 
-  logic    [DIAG_SLOT_W-1:0]                           sample_slot;
-  logic                                                diagonal_now;
-  logic    [    INDEX_W-1:0]                           rotation;
-  logic    [          P-1:0][INDEX_W-1:0]              grant_start_now;
-  logic    [          P-1:0][INDEX_W-1:0]              accept_start_now;
-  tiered_t [          P-1:0]                           first_split;
-  logic    [          P-1:0][  TIERS-1:0][      P-1:0] full_now;
-  logic    [          P-1:0][      P-1:0][CLASS_W-1:0] class_now;
-  logic    [          P-1:0][      P-1:0]              first_mask;
-  logic    [          P-1:0][      P-1:0]              full_mask;
+  logic [DIAG_SLOT_W-1:0]                     sample_slot;
+  logic                                       diagonal_now;
+  logic [    INDEX_W-1:0]                     rotation;
+  logic [          P-1:0][INDEX_W-1:0]        grant_start_now;
+  logic [          P-1:0][INDEX_W-1:0]        accept_start_now;
 
   // Engine B samples m^B_s in phase 0 of slot s + 1, so its diagonal test
   // uses the previous slot number.
@@ -138,36 +178,49 @@ module lps_match
     end
   end
 
-  // bit n set when n is at or after the start
-  always_comb begin
-    for (int o = 0; o < P; o++) begin
-      first_mask[o] = {P{1'b1}} << grant_start_now[o];
-      full_mask[o]  = {P{1'b1}} << grant_ptr[o];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diagonal  <= 1'b0;
+      full_col  <= '0;
+      first_col <= '0;
+      class_col <= '0;
+    end else if (sampling) begin
+      diagonal  <= diagonal_now;
+      full_col  <= req_full;
+      first_col <= req_first;
+      class_col <= req_class;
     end
   end
 
-  // pointer masks and tier split
-  for (genvar o = 0; o < P; o++) begin : g_sample_output
-    for (genvar i = 0; i < P; i++) begin : g_sample_input
-      lps_pair_req_t request;
-      logic          first_ahead;
+  // The first iteration starts at the sampled positions, the later ones at
+  // the pointers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_start  <= '0;
+      accept_start <= '0;
+    end else if (sampling) begin
+      grant_start  <= grant_start_now;
+      accept_start <= accept_start_now;
+    end else if (step == STEP_ACCEPT1) begin
+      grant_start  <= grant_ptr;
+      accept_start <= accept_ptr;
+    end
+  end
 
-      assign request     = pair_req[i][o];
-      assign first_ahead = first_mask[o][i];
+  // ===========================================================================
+  // Matched ports
+  // ===========================================================================
 
-      for (genvar t = 0; t < TIERS; t++) begin : g_tier
-        logic first_hit;
-        logic full_hit;
+  logic [P-1:0] input_matched;
+  logic [P-1:0] output_matched;
 
-        assign first_hit                    = request.first && (request.tier0 == (t == 0));
-        assign full_hit                     = request.full && (request.tier0 == (t == 0));
-
-        assign first_split[o][t].ahead[i]   = first_hit && first_ahead;
-        assign first_split[o][t].wrapped[i] = first_hit && !first_ahead;
-        assign full_now[o][t][i]            = full_hit;
-      end
-
-      assign class_now[i][o] = request.tclass;
+  // Outputs are found matched from the accept records, beside the grant
+  // arbiters, because the column OR does not fit behind the accept arbiter.
+  always_comb begin
+    output_matched = '0;
+    for (int i = 0; i < P; i++) begin
+      input_matched[i] = accept[i].valid;
+      output_matched |= P'(accept[i].valid) << accept[i].out_port[INDEX_W-1:0];
     end
   end
 
@@ -175,80 +228,73 @@ module lps_match
   // Grant arbiters
   // ===========================================================================
 
-  logic [P-1:0][    P-1:0][CLASS_W-1:0] class_by_output;
+  logic [P-1:0][TIERS-1:0][      P-1:0] grant_req;
+  logic [P-1:0][    P-1:0]              grant_mask;
   logic [P-1:0][TIERS-1:0][      P-1:0] grant_onehot;
   logic [P-1:0][TIERS-1:0][INDEX_W-1:0] grant_index;
-  logic [P-1:0][TIERS-1:0][CLASS_W-1:0] grant_class;
   logic [P-1:0][TIERS-1:0]              grant_valid;
 
-  for (genvar o = 0; o < P; o++) begin : g_class_column
-    for (genvar i = 0; i < P; i++) begin : g_input
-      assign class_by_output[o][i] = pair_class[i][o];
+  always_comb begin
+    logic [P-1:0] request;
+    logic [P-1:0] weighted;
+    for (int o = 0; o < P; o++) begin
+      request  = (first_col[o] | (full_col[o] & {P{later_iteration}})) & ~input_matched;
+      weighted = '0;
+      for (int b = 0; b < CLASS_W; b++) begin
+        weighted |= class_col[b][o];
+      end
+      grant_req[o][0] = request & ~weighted;
+      grant_req[o][1] = request & weighted;
+      grant_mask[o]   = {P{1'b1}} << grant_start[o];
     end
   end
 
   for (genvar o = 0; o < P; o++) begin : g_grant
     for (genvar t = 0; t < TIERS; t++) begin : g_tier
       lps_rr_arb #(
-          .N     (P),
-          .DATA_W(CLASS_W)
+          .N(P)
       ) u_arb (
-          .req_ahead  (req_work[o][t].ahead),
-          .req_wrapped(req_work[o][t].wrapped),
-          .data       (class_by_output[o]),
-          .grant      (grant_onehot[o][t]),
-          .index      (grant_index[o][t]),
-          .grant_data (grant_class[o][t]),
-          .valid      (grant_valid[o][t])
+          .req       (grant_req[o][t]),
+          .start_mask(grant_mask[o]),
+          .grant     (grant_onehot[o][t]),
+          .index     (grant_index[o][t]),
+          .valid     (grant_valid[o][t])
       );
     end
   end
 
-  // output gating, records and offers
-  logic    [P-1:0][      P-1:0] accept_column;
-  logic    [P-1:0]              output_taken;
-  logic    [P-1:0][INDEX_W-1:0] granted_input;
-  logic    [P-1:0][CLASS_W-1:0] granted_class;
-  tiered_t [P-1:0]              offer_next;
+  // tier 0 first
+  logic [      P-1:0]              granted;
+  logic [      P-1:0][INDEX_W-1:0] granted_input;
+  logic [CLASS_W-1:0][      P-1:0] granted_class;
 
-  for (genvar o = 0; o < P; o++) begin : g_accept_column
-    for (genvar i = 0; i < P; i++) begin : g_input
-      assign accept_column[o][i] = accept_onehot[i][o];
-    end
-  end
-
-  // Outputs taken by the last accept step are found here, beside the grant
-  // arbiters, because the column OR does not fit behind the accept arbiter.
   always_comb begin
     for (int o = 0; o < P; o++) begin
-      output_taken[o]  = output_matched[o] || (|accept_column[o]);
+      granted[o]       = grant_valid[o][0] || grant_valid[o][1];
       granted_input[o] = grant_valid[o][0] ? grant_index[o][0] : grant_index[o][1];
-      granted_class[o] = grant_valid[o][0] ? grant_class[o][0] : grant_class[o][1];
+      for (int b = 0; b < CLASS_W; b++) begin
+        granted_class[b][o] = !grant_valid[o][0] && |(grant_onehot[o][1] & class_col[b][o]);
+      end
     end
   end
 
-  logic [P-1:0][P-1:0] accept_mask;
-
-  always_comb begin
-    for (int i = 0; i < P; i++) begin
-      accept_mask[i] = {P{1'b1}} << accept_start[i];
-    end
-  end
-
-  for (genvar i = 0; i < P; i++) begin : g_offer_input
-    for (genvar o = 0; o < P; o++) begin : g_output
-      logic ahead;
-      logic live_tier0;
-      logic live_tier1;
-
-      assign ahead = accept_mask[i][o];
-      assign live_tier0 = grant_onehot[o][0][i] && !output_taken[o];
-      assign live_tier1 = grant_onehot[o][1][i] && !grant_valid[o][0] && !output_taken[o];
-
-      assign offer_next[i][0].ahead[o] = live_tier0 && ahead;
-      assign offer_next[i][0].wrapped[o] = live_tier0 && !ahead;
-      assign offer_next[i][1].ahead[o] = live_tier1 && ahead;
-      assign offer_next[i][1].wrapped[o] = live_tier1 && !ahead;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_valid <= '0;
+      offer_input <= '0;
+      offer_class <= '0;
+      offer_first <= '0;
+    end else if (sampling) begin
+      offer_valid <= '0;
+    end else if (grant_step) begin
+      offer_valid <= granted & ~output_matched;
+      offer_first <= (offer_first & output_matched) | ({P{step == STEP_GRANT1}} & ~output_matched);
+      for (int b = 0; b < CLASS_W; b++) begin
+        offer_class[b] <= (offer_class[b] & output_matched) | (granted_class[b] & ~output_matched);
+      end
+      for (int o = 0; o < P; o++) begin
+        if (!output_matched[o]) offer_input[o] <= granted_input[o];
+      end
     end
   end
 
@@ -256,134 +302,75 @@ module lps_match
   // Accept arbiters
   // ===========================================================================
 
-  logic [P-1:0][TIERS-1:0][      P-1:0] accept_tier_onehot;
-  logic [P-1:0][TIERS-1:0][INDEX_W-1:0] accept_tier_index;
-  logic [P-1:0][TIERS-1:0][CLASS_W-1:0] accept_tier_class;
-  logic [P-1:0][TIERS-1:0]              accept_tier_valid;
+  // offers decoded per output, then turned into one row per input
+  logic [    P-1:0]               offer_tier0;
+  logic [TIERS-1:0][P-1:0][P-1:0] offer_by_output;
+  logic [TIERS-1:0][P-1:0][P-1:0] offer_by_input;
+  logic [    P-1:0][P-1:0]        accept_mask;
+
+  always_comb begin
+    offer_tier0 = offer_valid;
+    for (int b = 0; b < CLASS_W; b++) begin
+      offer_tier0 &= ~offer_class[b];
+    end
+
+    for (int o = 0; o < P; o++) begin
+      offer_by_output[0][o] = P'(offer_tier0[o]) << offer_input[o];
+      offer_by_output[1][o] = P'(offer_valid[o] && !offer_tier0[o]) << offer_input[o];
+    end
+
+    for (int t = 0; t < TIERS; t++) begin
+      offer_by_input[t] = transpose(offer_by_output[t]);
+    end
+
+    for (int i = 0; i < P; i++) begin
+      accept_mask[i] = {P{1'b1}} << accept_start[i];
+    end
+  end
+
+  logic [P-1:0][TIERS-1:0][      P-1:0] accept_onehot;
+  logic [P-1:0][TIERS-1:0][INDEX_W-1:0] accept_index;
+  logic [P-1:0][TIERS-1:0]              accept_valid;
 
   for (genvar i = 0; i < P; i++) begin : g_accept
     for (genvar t = 0; t < TIERS; t++) begin : g_tier
       lps_rr_arb #(
-          .N     (P),
-          .DATA_W(CLASS_W)
+          .N(P)
       ) u_arb (
-          .req_ahead  (offer[i][t].ahead),
-          .req_wrapped(offer[i][t].wrapped),
-          .data       (pair_class[i]),
-          .grant      (accept_tier_onehot[i][t]),
-          .index      (accept_tier_index[i][t]),
-          .grant_data (accept_tier_class[i][t]),
-          .valid      (accept_tier_valid[i][t])
+          .req       (offer_by_input[t][i]),
+          .start_mask(accept_mask[i]),
+          .grant     (accept_onehot[i][t]),
+          .index     (accept_index[i][t]),
+          .valid     (accept_valid[i][t])
       );
     end
   end
 
-  logic    [P-1:0]              got_grant;
-  logic    [P-1:0][      P-1:0] chosen;
-  logic    [P-1:0][INDEX_W-1:0] chosen_output;
-  logic    [P-1:0][CLASS_W-1:0] chosen_class;
-  tiered_t [P-1:0]              req_base;
-  tiered_t [P-1:0]              req_masked;
+  logic [P-1:0]              got_grant;
+  logic [P-1:0][INDEX_W-1:0] chosen_output;
+  logic [P-1:0][CLASS_W-1:0] chosen_class;
 
   always_comb begin
+    logic [P-1:0] chosen;
     for (int i = 0; i < P; i++) begin
-      got_grant[i] = accept_tier_valid[i][0] || accept_tier_valid[i][1];
-      chosen[i] = accept_tier_valid[i][0] ? accept_tier_onehot[i][0] : accept_tier_onehot[i][1];
-      chosen_output[i] = accept_tier_valid[i][0] ? accept_tier_index[i][0] : accept_tier_index[i][1];
-      chosen_class[i] = accept_tier_valid[i][0] ? accept_tier_class[i][0] : accept_tier_class[i][1];
-    end
-  end
-
-  // The full matrix is split at the grant pointers as it is loaded after the
-  // first accept, and inputs that received a grant are dropped here rather
-  // than at the next grant. Both masks stay off the grant arbiter path.
-  always_comb begin
-    for (int o = 0; o < P; o++) begin
-      for (int t = 0; t < TIERS; t++) begin
-        if (step == STEP_ACCEPT1) begin
-          req_base[o][t].ahead   = req_full[o][t] & full_mask[o];
-          req_base[o][t].wrapped = req_full[o][t] & ~full_mask[o];
-        end else begin
-          req_base[o][t] = req_work[o][t];
-        end
-        req_masked[o][t].ahead   = req_base[o][t].ahead & ~got_grant;
-        req_masked[o][t].wrapped = req_base[o][t].wrapped & ~got_grant;
+      got_grant[i]     = accept_valid[i][0] || accept_valid[i][1];
+      chosen           = accept_valid[i][0] ? accept_onehot[i][0] : accept_onehot[i][1];
+      chosen_output[i] = accept_valid[i][0] ? accept_index[i][0] : accept_index[i][1];
+      for (int b = 0; b < CLASS_W; b++) begin
+        chosen_class[i][b] = |(chosen & offer_class[b]);
       end
-    end
-  end
-
-  // ===========================================================================
-  // Matching registers
-  // ===========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      diagonal   <= 1'b0;
-      pair_class <= '0;
-      req_full   <= '0;
-    end else if (sampling) begin
-      diagonal   <= diagonal_now;
-      req_full   <= full_now;
-      pair_class <= class_now;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int o = 0; o < P; o++) begin
-        req_work[o] <= '0;
-      end
+      accept       <= '0;
+      accept_first <= '0;
     end else if (sampling) begin
-      req_work <= first_split;
-    end else if (accept_step) begin
-      req_work <= req_masked;
-    end
-  end
-
-  // Every free output records its grant, and the record only counts once the
-  // grant is accepted.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accept_start   <= '0;
-      output_matched <= '0;
-      xbar_input     <= '0;
-      xbar_class     <= '0;
-      xbar_first     <= '0;
-      for (int i = 0; i < P; i++) begin
-        offer[i] <= '0;
-      end
-    end else if (sampling) begin
-      accept_start   <= accept_start_now;
-      output_matched <= '0;
-    end else if (grant_step) begin
-      offer          <= offer_next;
-      output_matched <= output_taken;
-      if (step == STEP_GRANT1) begin
-        accept_start <= accept_ptr;
-      end
-      for (int o = 0; o < P; o++) begin
-        if (!output_taken[o]) begin
-          xbar_input[o] <= granted_input[o];
-          xbar_class[o] <= granted_class[o];
-          xbar_first[o] <= (step == STEP_GRANT1);
-        end
-      end
-    end
-  end
-
-  // accept steps
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      accept        <= '0;
-      accept_first  <= '0;
-      accept_onehot <= '0;
-    end else if (sampling) begin
-      accept_onehot <= '0;
       for (int i = 0; i < P; i++) begin
         accept[i].valid <= 1'b0;
       end
     end else if (accept_step) begin
-      accept_onehot <= chosen;
       for (int i = 0; i < P; i++) begin
         if (got_grant[i]) begin
           accept[i].valid    <= 1'b1;
@@ -415,11 +402,13 @@ module lps_match
     end
 
     for (int o = 0; o < P; o++) begin
-      record_class = xbar_class[o][CLASS_SEL_W-1:0];
-      commit_xbar[o].valid   = commit_phase && output_taken[o]
-                               && nonempty[xbar_input[o]][o][record_class]
+      for (int b = 0; b < CLASS_SEL_W; b++) begin
+        record_class[b] = offer_class[b][o];
+      end
+      commit_xbar[o].valid   = commit_phase && output_matched[o]
+                               && nonempty[offer_input[o]][o][record_class]
                                && credit_ok[o][record_class];
-      commit_xbar[o].in_port = PORT_W'(xbar_input[o]);
+      commit_xbar[o].in_port = PORT_W'(offer_input[o]);
     end
   end
 
@@ -435,8 +424,8 @@ module lps_match
       accept_ptr <= '0;
     end else if (commit_phase && !diagonal) begin
       for (int o = 0; o < P; o++) begin
-        if (commit_xbar[o].valid && xbar_first[o]) begin
-          grant_ptr[o] <= xbar_input[o] + INDEX_W'(1);
+        if (commit_xbar[o].valid && offer_first[o]) begin
+          grant_ptr[o] <= offer_input[o] + INDEX_W'(1);
         end
       end
       for (int i = 0; i < P; i++) begin
@@ -461,52 +450,63 @@ module lps_match
 `ifndef SYNTHESIS
   localparam logic [PORT_W-1:0] ABOVE_PORTS = ~PORT_W'(P - 1);
 
-  logic [P-1:0][P-1:0] commit_hit;
-  logic [P-1:0][P-1:0] accept_hit;
-  logic [P-1:0]        commit_valid;
-  logic [P-1:0]        xbar_valid;
-  logic [P-1:0]        output_consistent;
-  logic [P-1:0]        input_consistent;
-  logic [P-1:0]        accept_unique;
-
-  for (genvar o = 0; o < P; o++) begin : g_hit_output
-    for (genvar i = 0; i < P; i++) begin : g_input
-      assign commit_hit[o][i] = commit[i].valid && (commit[i].out_port == PORT_W'(o));
-      assign accept_hit[o][i] = accept[i].valid && (accept[i].out_port == PORT_W'(o));
-    end
-  end
+  logic [P-1:0] commit_valid;
+  logic [P-1:0] commit_output;
+  logic [P-1:0] xbar_valid;
+  logic [P-1:0] xbar_consistent;
+  logic [P-1:0] input_consistent;
+  logic [P-1:0] port_out_of_range;
 
   always_comb begin
-    for (int o = 0; o < P; o++) begin
-      xbar_valid[o] = commit_xbar[o].valid;
-      accept_unique[o] = $onehot0(accept_hit[o]);
-      output_consistent[o] = $onehot0(commit_hit[o]) && (commit_xbar[o].valid == (|commit_hit[o]))
-          && (!commit_xbar[o].valid || (((commit_xbar[o].in_port & ABOVE_PORTS) == '0) &&
-                                        commit_hit[o][commit_xbar[o].in_port[INDEX_W-1:0]]));
-    end
-
+    commit_output = '0;
     for (int i = 0; i < P; i++) begin
       commit_valid[i] = commit[i].valid;
+      commit_output |= P'(commit[i].valid) << commit[i].out_port[INDEX_W-1:0];
       input_consistent[i] = !commit[i].valid
                             || (accept[i].valid
                                 && (accept[i].out_port == commit[i].out_port)
-                                && (accept[i].tclass == commit[i].tclass)
-                                && ((commit[i].out_port & ABOVE_PORTS) == '0));
+                                && (accept[i].tclass == commit[i].tclass));
+      port_out_of_range[i] = accept[i].valid && ((accept[i].out_port & ABOVE_PORTS) != '0);
+    end
+
+    for (int o = 0; o < P; o++) begin
+      xbar_valid[o] = commit_xbar[o].valid;
+      xbar_consistent[o] = !commit_xbar[o].valid
+                           || (((commit_xbar[o].in_port & ABOVE_PORTS) == '0)
+                               && commit[offer_input[o]].valid
+                               && (commit[offer_input[o]].out_port == PORT_W'(o)));
     end
   end
 
-  a_commit_one_to_one :
-  assert property (@(posedge clk) disable iff (!rst_n) &output_consistent);
+  a_accept_one_to_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      input_matched
+  ) == $countones(
+      output_matched
+  ));
 
   a_commit_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) &input_consistent);
 
+  a_commit_one_to_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    &xbar_consistent && (xbar_valid == commit_output)
+    && ($countones(
+      commit_valid
+  ) == $countones(
+      xbar_valid
+  )));
+
+  a_port_range :
+  assert property (@(posedge clk) disable iff (!rst_n) port_out_of_range == '0);
+
+  a_start_is_pointer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (step == STEP_GRANT2) |-> (grant_start == grant_ptr) && (accept_start == accept_ptr));
+
   a_commit_phase_only :
   assert property (@(posedge clk) disable iff (!rst_n)
     !commit_phase |-> !commit_strobe && !(|commit_valid) && !(|xbar_valid));
-
-  a_accept_one_to_one :
-  assert property (@(posedge clk) disable iff (!rst_n) &accept_unique);
 
   a_accept_held :
   assert property (@(posedge clk) disable iff (!rst_n) commit_phase |=> $stable(accept));

@@ -241,14 +241,6 @@ package lps_pkg;
     lps_grant_t       grant_b;
   } lps_ring_wr_t;
 
-  // request of one (input, output) pair, lps_req to lps_match
-  typedef struct packed {
-    logic               full;    // pair requests in iterations 2 and 3
-    logic               first;   // pair requests in iteration 1
-    logic               tier0;   // presented class is class 0
-    logic [CLASS_W-1:0] tclass;  // presented class
-  } lps_pair_req_t;
-
   // resolution event of one granted position, lps_voq_image to lps_credit
   typedef struct packed {
     logic               valid;

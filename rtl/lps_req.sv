@@ -19,12 +19,23 @@ module lps_req
     input  logic            [      P-1:0][P-1:0][C-1:0] nonempty,
     input  logic            [      P-1:0][C-1:0]        class_ok,
     input  lps_grant_t      [      E-1:0][P-1:0]        commit,
-    output lps_pair_req_t   [      P-1:0][P-1:0]        pair_req
+    output logic            [      P-1:0][P-1:0]        req_full,
+    output logic            [      P-1:0][P-1:0]        req_first,
+    output logic            [CLASS_W-1:0][P-1:0][P-1:0] req_class
 );
+
+  // ===========================================================================
+  // Constants and types
+  // ===========================================================================
 
   localparam int unsigned DEFICIT_W = QUANTUM_W;
   localparam int unsigned OUTPUT_W = $clog2(P);
   localparam int unsigned CLASS_SEL_W = $clog2(C);
+  localparam int unsigned PAIRS = P * P;
+  localparam int unsigned PAIR_W = $clog2(PAIRS);
+
+  typedef logic [PAIRS*C-1:0] voq_bits_t;
+  typedef logic [PAIRS-1:0] matrix_t;
 
   function automatic logic [PHASE_W-1:0] sample_phase(int unsigned engine);
     return (engine == 0) ? PH_SAMPLE_A : PH_SAMPLE_B;
@@ -35,13 +46,108 @@ module lps_req
   endfunction
 
   // ===========================================================================
+  // Class planes
+  // ===========================================================================
+
+  // bit 0 of every pair
+  function automatic voq_bits_t pair_mask();
+    voq_bits_t mask;
+    mask = voq_bits_t'(1);
+    for (int unsigned span = C; span < PAIRS * C; span = span * 2) begin
+      mask |= mask << span;
+    end
+    return mask;
+  endfunction
+
+  // pairs moved by compress step k, before the move
+  function automatic voq_bits_t compress_mask(input int unsigned step);
+    voq_bits_t mask;
+    mask = ((voq_bits_t'(1) << (1 << step)) - voq_bits_t'(1)) << (C << step);
+    for (int unsigned span = C << (step + 1); span < PAIRS * C; span = span * 2) begin
+      mask |= mask << span;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [PAIR_W-1:0][PAIRS*C-1:0] compress_masks();
+    logic [PAIR_W-1:0][PAIRS*C-1:0] masks;
+    for (int unsigned step = 0; step < PAIR_W; step++) begin
+      masks[step] = compress_mask(step);
+    end
+    return masks;
+  endfunction
+
+  // upper-right blocks of transpose step k
+  function automatic matrix_t transpose_mask(input int unsigned step);
+    matrix_t     mask;
+    int unsigned size;
+    size = 1 << step;
+    mask = ((matrix_t'(1) << size) - matrix_t'(1)) << size;
+    for (int unsigned span = 2 * size; span < P; span = span * 2) begin
+      mask |= mask << span;
+    end
+    for (int unsigned span = P; span < P * size; span = span * 2) begin
+      mask |= mask << span;
+    end
+    for (int unsigned span = 2 * P * size; span < PAIRS; span = span * 2) begin
+      mask |= mask << span;
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [OUTPUT_W-1:0][PAIRS-1:0] transpose_masks();
+    logic [OUTPUT_W-1:0][PAIRS-1:0] masks;
+    for (int unsigned step = 0; step < OUTPUT_W; step++) begin
+      masks[step] = transpose_mask(step);
+    end
+    return masks;
+  endfunction
+
+  localparam voq_bits_t PAIR_MASK = pair_mask();
+  localparam logic [PAIR_W-1:0][PAIRS*C-1:0] COMPRESS_MASK = compress_masks();
+  localparam logic [OUTPUT_W-1:0][PAIRS-1:0] TRANSPOSE_MASK = transpose_masks();
+
+  // The nonempty bits of one class are gathered into an [output][input]
+  // plane by constant shifts and masks, which are only wiring after
+  // synthesis. Do not rewrite this as a per-bit loop, because the simulator
+  // then spends minutes on the 64-port build.
+  function automatic matrix_t class_plane(input voq_bits_t bits, input int unsigned tclass);
+    voq_bits_t packed_bits;
+    matrix_t result;
+    int unsigned distance;
+
+    packed_bits = (bits >> tclass) & PAIR_MASK;
+    for (int unsigned step = 0; step < PAIR_W; step++) begin
+      distance = (C - 1) << step;
+      packed_bits = (packed_bits & ~COMPRESS_MASK[step])
+                  | ((packed_bits & COMPRESS_MASK[step]) >> distance);
+    end
+
+    result = packed_bits[PAIRS-1:0];
+    for (int unsigned step = 0; step < OUTPUT_W; step++) begin
+      distance = (P - 1) << step;
+      result = (result & ~(TRANSPOSE_MASK[step] | (TRANSPOSE_MASK[step] << distance)))
+             | ((result & TRANSPOSE_MASK[step]) << distance)
+             | ((result >> distance) & TRANSPOSE_MASK[step]);
+    end
+    return result;
+  endfunction
+
+  logic [C-1:0][P-1:0][P-1:0] plane;  // [class][output][input]
+
+  always_comb begin
+    for (int c = 0; c < C; c++) begin
+      plane[c] = class_plane(nonempty, c);
+    end
+  end
+
+  // ===========================================================================
   // Port and deficit flags
   // ===========================================================================
 
-  // Pair logic works on class planes, one bit per output.
   logic [P-1:0]                       port_ok;
   logic [C-1:0][P-1:0]                output_ok;  // [class][output]
-  logic [C-1:1][P-1:0]                deficit_plane;  // D > 0
+  logic [C-1:1][P-1:0]                deficit_plane;  // [class][output], D > 0
   logic [P-1:0][C-1:1][DEFICIT_W-1:0] deficit;
 
   always_comb begin
@@ -60,81 +166,54 @@ module lps_req
   // Eligibility and class selection
   // ===========================================================================
 
-  logic [P-1:0][P-1:0]        pair_deficit;  // [input][output], a weighted class with D > 0
-  logic [P-1:0][C-1:1][P-1:0] weighted_rows;
-  logic [P-1:0]               input_strict;
-  logic [P-1:0]               output_deficit;
+  // every row below is one output column, one bit per input
+  logic [      P-1:0][C-1:0][P-1:0] eligible;
+  logic [      P-1:0][P-1:0]        strict;
+  logic [      P-1:0][P-1:0]        full;
+  logic [      P-1:0][P-1:0]        pair_deficit;  // a weighted class with D > 0
+  logic [      P-1:0][P-1:0]        first;
+  logic [CLASS_W-1:0][P-1:0][P-1:0] class_bits;
+  logic [      P-1:0]               input_strict;
+  logic [      P-1:0]               output_deficit;
 
-  for (genvar i = 0; i < P; i++) begin : g_input
-    logic          [      C-1:0][P-1:0] eligible;
-    logic          [      C-1:1][P-1:0] funded;
-    logic          [      C-1:1][P-1:0] candidate;
-    logic          [      C-1:1][P-1:0] chosen;
-    logic          [CLASS_W-1:0][P-1:0] class_bit;
-    logic          [      P-1:0]        taken;
-    logic          [      P-1:0]        strict;
-    logic          [      P-1:0]        full;
-    logic          [      P-1:0]        row_deficit;
-    logic          [      P-1:0]        first;
-    lps_pair_req_t [      P-1:0]        row_req;
-
-    // class planes of this input
-    always_comb begin
-      for (int o = 0; o < P; o++) begin
-        for (int c = 0; c < C; c++) begin
-          eligible[c][o] = nonempty[i][o][c];
-        end
-      end
+  always_comb begin
+    for (int o = 0; o < P; o++) begin
       for (int c = 0; c < C; c++) begin
-        eligible[c] &= output_ok[c] & {P{port_ok[i]}};
+        eligible[o][c] = plane[c][o] & port_ok & {P{output_ok[c][o]}};
       end
     end
+  end
 
-    // class 0, else the lowest weighted class with D > 0, else the lowest
-    always_comb begin
-      strict      = eligible[0];
-      full        = eligible[0];
-      row_deficit = '0;
+  // class 0, else the lowest weighted class with D > 0, else the lowest
+  always_comb begin
+    logic [P-1:0] funded;
+    logic [P-1:0] candidate;
+    logic [P-1:0] taken;
+
+    class_bits = '0;
+    for (int o = 0; o < P; o++) begin
+      strict[o]       = eligible[o][0];
+      full[o]         = eligible[o][0];
+      pair_deficit[o] = '0;
       for (int c = 1; c < C; c++) begin
-        full |= eligible[c];
-        funded[c] = eligible[c] & deficit_plane[c];
-        row_deficit |= funded[c];
+        full[o] |= eligible[o][c];
+        pair_deficit[o] |= eligible[o][c] & {P{deficit_plane[c][o]}};
       end
 
-      taken     = '0;
-      class_bit = '0;
+      taken = strict[o];
       for (int c = 1; c < C; c++) begin
-        candidate[c] = (funded[c] & row_deficit) | (eligible[c] & ~row_deficit);
-        chosen[c]    = candidate[c] & ~taken & ~strict;
-        taken |= candidate[c];
+        funded    = eligible[o][c] & {P{deficit_plane[c][o]}};
+        candidate = (funded & pair_deficit[o]) | (eligible[o][c] & ~pair_deficit[o]);
         for (int b = 0; b < CLASS_W; b++) begin
-          if (c[b]) class_bit[b] |= chosen[c];
+          if (c[b]) class_bits[b][o] |= candidate & ~taken;
         end
+        taken |= candidate;
       end
     end
-
-    assign pair_deficit[i]  = row_deficit;
-    assign weighted_rows[i] = eligible[C-1:1];
-    assign input_strict[i]  = |strict;
-
-    // pair requests
-    always_comb begin
-      first = strict | (full & {P{!input_strict[i]}} & (row_deficit | ~output_deficit));
-      for (int o = 0; o < P; o++) begin
-        row_req[o].full  = full[o];
-        row_req[o].first = first[o];
-        row_req[o].tier0 = strict[o];
-        for (int b = 0; b < CLASS_W; b++) begin
-          row_req[o].tclass[b] = class_bit[b][o];
-        end
-      end
-    end
-
-    assign pair_req[i] = row_req;
   end
 
   // ===========================================================================
-  // Output columns
+  // Input and output reductions
   // ===========================================================================
 
   logic [C-1:1][P-1:0] weighted_now;  // eligible weighted classes per output
@@ -143,13 +222,24 @@ module lps_req
   // sampling registers of lps_match in the same cycle. Keep it to the two
   // 64-input OR reductions and a few gates.
   always_comb begin
-    output_deficit = '0;
-    weighted_now   = '0;
-    for (int i = 0; i < P; i++) begin
-      output_deficit |= pair_deficit[i] & {P{!input_strict[i]}};
-      weighted_now |= weighted_rows[i];
+    input_strict = '0;
+    for (int o = 0; o < P; o++) begin
+      input_strict |= strict[o];
+    end
+
+    for (int o = 0; o < P; o++) begin
+      output_deficit[o] = |(pair_deficit[o] & ~input_strict);
+      first[o] = strict[o]
+               | (full[o] & ~input_strict & (pair_deficit[o] | {P{!output_deficit[o]}}));
+      for (int c = 1; c < C; c++) begin
+        weighted_now[c][o] = |eligible[o][c];
+      end
     end
   end
+
+  assign req_full  = full;
+  assign req_first = first;
+  assign req_class = class_bits;
 
   // ===========================================================================
   // Sampling
@@ -248,32 +338,22 @@ module lps_req
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [P-1:0][P-1:0] bad_tier0;
-  logic [P-1:0][P-1:0] bad_first;
   logic [P-1:0][P-1:0] bad_class;
   logic [E-1:0]        commit_any;
 
-  for (genvar i = 0; i < P; i++) begin : g_check
-    logic [P-1:0] row_tier0;
-    logic [P-1:0] row_first;
-    logic [P-1:0] row_class;
-
-    always_comb begin
-      for (int o = 0; o < P; o++) begin
-        row_tier0[o] = pair_req[i][o].tier0
-                    && (pair_req[i][o].tclass != '0 || !pair_req[i][o].full);
-        row_first[o] = pair_req[i][o].first && !pair_req[i][o].full;
-        row_class[o] = pair_req[i][o].full &&
-            !g_input[i].eligible[pair_req[i][o].tclass[CLASS_SEL_W-1:0]][o];
+  always_comb begin
+    logic [P-1:0] presented;
+    bad_class = '0;
+    for (int o = 0; o < P; o++) begin
+      for (int c = 0; c < C; c++) begin
+        presented = full[o];
+        for (int b = 0; b < CLASS_W; b++) begin
+          presented &= c[b] ? class_bits[b][o] : ~class_bits[b][o];
+        end
+        bad_class[o] |= presented & ~eligible[o][c];
       end
     end
 
-    assign bad_tier0[i] = row_tier0;
-    assign bad_first[i] = row_first;
-    assign bad_class[i] = row_class;
-  end
-
-  always_comb begin
     for (int e = 0; e < E; e++) begin
       commit_any[e] = 1'b0;
       for (int i = 0; i < P; i++) begin
@@ -282,11 +362,16 @@ module lps_req
     end
   end
 
-  a_tier0_is_class0 :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_tier0 == '0);
+  a_strict_is_class0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (strict & (req_class[0] | req_class[CLASS_W-1])) == '0);
 
   a_first_within_full :
-  assert property (@(posedge clk) disable iff (!rst_n) bad_first == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (req_first & ~req_full) == '0);
+
+  a_class_only_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ((req_class[0] | req_class[CLASS_W-1]) & ~req_full) == '0);
 
   a_presented_class_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) bad_class == '0);

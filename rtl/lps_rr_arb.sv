@@ -1,19 +1,16 @@
 // =============================================================================
-// lps_rr_arb.sv : round-robin arbiter on pointer-split requests
+// lps_rr_arb.sv : round-robin arbiter with a start mask
 // =============================================================================
 
 module lps_rr_arb #(
     parameter  int unsigned N       = 64,
-    parameter  int unsigned DATA_W  = 1,
     localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
 ) (
-    input  logic [      N-1:0]             req_ahead,
-    input  logic [      N-1:0]             req_wrapped,
-    input  logic [      N-1:0][DATA_W-1:0] data,
-    output logic [      N-1:0]             grant,
-    output logic [INDEX_W-1:0]             index,
-    output logic [ DATA_W-1:0]             grant_data,
-    output logic                           valid
+    input  logic [      N-1:0] req,
+    input  logic [      N-1:0] start_mask,
+    output logic [      N-1:0] grant,
+    output logic [INDEX_W-1:0] index,
+    output logic               valid
 );
 
   // ===========================================================================
@@ -42,11 +39,15 @@ module lps_rr_arb #(
   // First request in each half
   // ===========================================================================
 
+  logic [N-1:0] req_ahead;
+  logic [N-1:0] req_wrapped;
   logic [N-1:0] ahead_seen;
   logic [N-1:0] wrapped_seen;
   logic [N-1:0] ahead_first;
   logic [N-1:0] wrapped_first;
 
+  assign req_ahead     = req & start_mask;
+  assign req_wrapped   = req & ~start_mask;
   assign ahead_seen    = prefix_or(req_ahead);
   assign wrapped_seen  = prefix_or(req_wrapped);
   assign ahead_first   = req_ahead & ~(ahead_seen << 1);
@@ -62,19 +63,11 @@ module lps_rr_arb #(
   assign grant       = ahead_valid ? ahead_first : wrapped_first;
   assign valid       = ahead_valid || wrapped_seen[N-1];
 
-  // Index and data are reduced per half and muxed after, so the half select
-  // drives a few bits instead of the whole one-hot vector.
+  // The index is reduced per half and muxed after, so the half select drives
+  // a few bits instead of the whole one-hot vector.
   for (genvar b = 0; b < INDEX_W; b++) begin : g_index
     localparam logic [N-1:0] INDEX_MASK = index_mask(b);
     assign index[b] = ahead_valid ? |(ahead_first & INDEX_MASK) : |(wrapped_first & INDEX_MASK);
-  end
-
-  for (genvar b = 0; b < DATA_W; b++) begin : g_data
-    logic [N-1:0] plane;
-    for (genvar position = 0; position < N; position++) begin : g_plane
-      assign plane[position] = data[position][b];
-    end
-    assign grant_data[b] = ahead_valid ? |(ahead_first & plane) : |(wrapped_first & plane);
   end
 
 endmodule

@@ -84,8 +84,6 @@ module lps_top
   logic             [    P-1:0][  3:0]               audit;
   logic             [    P-1:0]                      credit_err;
 
-  lps_pair_req_t    [    P-1:0][P-1:0]               pair_req;
-
   lps_grant_t       [    E-1:0][P-1:0]               accept;
   lps_grant_t       [    E-1:0][P-1:0]               commit;
   lps_xbar_t        [    E-1:0][P-1:0]               commit_xbar;
@@ -187,6 +185,10 @@ module lps_top
   // Requests and matching engines
   // ===========================================================================
 
+  logic [      P-1:0][P-1:0]        req_full;
+  logic [      P-1:0][P-1:0]        req_first;
+  logic [CLASS_W-1:0][P-1:0][P-1:0] req_class;
+
   lps_req #(
       .CFG(CFG)
   ) u_req (
@@ -199,7 +201,9 @@ module lps_top
       .nonempty  (nonempty),
       .class_ok  (class_ok),
       .commit    (commit),
-      .pair_req  (pair_req)
+      .req_full  (req_full),
+      .req_first (req_first),
+      .req_class (req_class)
   );
 
   for (genvar e = 0; e < E; e++) begin : g_engine
@@ -211,7 +215,9 @@ module lps_top
         .rst_n        (rst_n),
         .phase        (phase),
         .slot         (slot),
-        .pair_req     (pair_req),
+        .req_full     (req_full),
+        .req_first    (req_first),
+        .req_class    (req_class),
         .nonempty     (nonempty),
         .credit_ok    (credit_ok[e]),
         .accept       (accept[e]),
