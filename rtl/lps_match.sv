@@ -284,8 +284,6 @@ module lps_match
       offer_input <= '0;
       offer_class <= '0;
       offer_first <= '0;
-    end else if (sampling) begin
-      offer_valid <= '0;
     end else if (grant_step) begin
       offer_valid <= granted & ~output_matched;
       offer_first <= (offer_first & output_matched) | ({P{step == STEP_GRANT1}} & ~output_matched);
