@@ -166,7 +166,7 @@ module lps_req
   // Eligibility and class selection
   // ===========================================================================
 
-  // every row below is one output column, one bit per input
+  // one vector per output, one bit per input
   logic [      P-1:0][C-1:0][P-1:0] eligible;
   logic [      P-1:0][P-1:0]        strict;
   logic [      P-1:0][P-1:0]        full;
@@ -339,11 +339,17 @@ module lps_req
 
 `ifndef SYNTHESIS
   logic [P-1:0][P-1:0] bad_class;
+  logic [P-1:0][P-1:0] weighted_class;
   logic [E-1:0]        commit_any;
 
   always_comb begin
     logic [P-1:0] presented;
-    bad_class = '0;
+    bad_class      = '0;
+    weighted_class = '0;
+    for (int b = 0; b < CLASS_W; b++) begin
+      weighted_class |= req_class[b];
+    end
+
     for (int o = 0; o < P; o++) begin
       for (int c = 0; c < C; c++) begin
         presented = full[o];
@@ -363,15 +369,13 @@ module lps_req
   end
 
   a_strict_is_class0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (strict & (req_class[0] | req_class[CLASS_W-1])) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (strict & weighted_class) == '0);
 
   a_first_within_full :
   assert property (@(posedge clk) disable iff (!rst_n) (req_first & ~req_full) == '0);
 
   a_class_only_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ((req_class[0] | req_class[CLASS_W-1]) & ~req_full) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (weighted_class & ~req_full) == '0);
 
   a_presented_class_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) bad_class == '0);
