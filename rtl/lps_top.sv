@@ -84,8 +84,6 @@ module lps_top
   logic             [    P-1:0][  3:0]               audit;
   logic             [    P-1:0]                      credit_err;
 
-  lps_pair_req_t    [    P-1:0][P-1:0]               pair_req;
-
   lps_grant_t       [    E-1:0][P-1:0]               accept;
   lps_grant_t       [    E-1:0][P-1:0]               commit;
   lps_xbar_t        [    E-1:0][P-1:0]               commit_xbar;
@@ -121,9 +119,9 @@ module lps_top
     assign link_down[p] = link[p].went_down;
 
     always_comb begin
-      port_events[p]           = rx_events[p];
-      port_events[p].missed    = res_evt[p].valid && res_evt[p].missed;
-      port_events[p].ambiguous = res_evt[p].valid && res_evt[p].ambiguous;
+      port_events[p]            = rx_events[p];
+      port_events[p].missed     = res_evt[p].valid && res_evt[p].missed;
+      port_events[p].ambiguous  = res_evt[p].valid && res_evt[p].ambiguous;
       port_events[p].credit_err = credit_err[p];
     end
 
@@ -166,26 +164,29 @@ module lps_top
   lps_credit #(
       .CFG(CFG)
   ) u_credit (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .phase     (phase),
-      .link      (link),
-      .global_cfg(global_cfg),
-      .commit    (commit),
-      .res_evt   (res_evt),
-      .cancelled (cancelled),
-      .class_ok  (class_ok),
-      .credit_ok (credit_ok),
-      .credit    (credit),
-      .audit     (audit)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .phase      (phase),
+      .link       (link),
+      .global_cfg (global_cfg),
+      .commit     (commit),
+      .commit_xbar(commit_xbar),
+      .res_evt    (res_evt),
+      .cancelled  (cancelled),
+      .class_ok   (class_ok),
+      .credit_ok  (credit_ok),
+      .credit     (credit),
+      .audit      (audit),
+      .credit_err (credit_err)
   );
-
-  // driven by lps_credit once its returns are summed per slot
-  assign credit_err = '0;
 
   // ===========================================================================
   // Requests and matching engines
   // ===========================================================================
+
+  logic [      P-1:0][P-1:0]        req_full;
+  logic [      P-1:0][P-1:0]        req_first;
+  logic [CLASS_W-1:0][P-1:0][P-1:0] req_class;
 
   lps_req #(
       .CFG(CFG)
@@ -199,7 +200,9 @@ module lps_top
       .nonempty  (nonempty),
       .class_ok  (class_ok),
       .commit    (commit),
-      .pair_req  (pair_req)
+      .req_full  (req_full),
+      .req_first (req_first),
+      .req_class (req_class)
   );
 
   for (genvar e = 0; e < E; e++) begin : g_engine
@@ -211,7 +214,9 @@ module lps_top
         .rst_n        (rst_n),
         .phase        (phase),
         .slot         (slot),
-        .pair_req     (pair_req),
+        .req_full     (req_full),
+        .req_first    (req_first),
+        .req_class    (req_class),
         .nonempty     (nonempty),
         .credit_ok    (credit_ok[e]),
         .accept       (accept[e]),
