@@ -27,6 +27,7 @@ constexpr uint64_t kPclkOffset = 1337;  // ps, keeps the two clocks apart
 constexpr int kVoqs = kPorts * kPorts * kClasses;
 constexpr long kBringUpLimit = 600;
 constexpr int kXbarBits = 7;
+constexpr int kWirePorts = 64;  // port width of every top, lps_test_top included
 // BUILD_ID holds the engine count and the port count in decimal digits
 constexpr uint32_t kBuildId = 0x4C500000u | (kEngines << 8) | ((kPorts / 10) << 4) | (kPorts % 10);
 
@@ -544,7 +545,7 @@ void Bench::read_outputs() {
   xbar_raw_.assign(std::begin(top_->xbar_cfg.m_storage), std::end(top_->xbar_cfg.m_storage));
   for (int e = 0; e < kEngines; ++e)
     for (int o = 0; o < kPorts; ++o) {
-      const int bit = (e * kPorts + o) * kXbarBits;
+      const int bit = (e * kWirePorts + o) * kXbarBits;
       uint64_t window = xbar_raw_[bit / 32];
       if (bit / 32 + 1 < static_cast<int>(xbar_raw_.size()))
         window |= static_cast<uint64_t>(xbar_raw_[bit / 32 + 1]) << 32;
@@ -573,7 +574,7 @@ void Bench::slot_work() {
     bool active = top_->tx_valid != 0;
     for (int e = 0; e < kEngines; ++e)
       for (int o = 0; o < kPorts; ++o) {
-        const int bit = (e * kPorts + o) * kXbarBits + kXbarBits - 1;
+        const int bit = (e * kWirePorts + o) * kXbarBits + kXbarBits - 1;
         active |= (top_->xbar_cfg[bit / 32] >> (bit % 32)) & 1;
       }
     if (active) fail("compare", "tx_valid or an xbar_cfg valid bit high during core reset");
@@ -1391,7 +1392,7 @@ void Bench::check_ports() {
 }
 
 void Bench::check_counters() {
-  static const char* const kNames[] = {"CRC", "RANGE", "SEQ", "LINK_DOWN", "MISSED", "AMBIGUOUS", "FORCED_DOWN", "RTT_ERR"};
+  static const char* const kNames[] = {"CRC", "RANGE", "SEQ", "LINK_DOWN", "MISSED", "AMBIGUOUS", "FORCED_DOWN", "RTT_ERR", "CREDIT"};
   std::array<long, lps::EVENT_COUNT> totals{};
   int wrong = 0;
   for (int p = 0; p < kPorts && !stop_ && model_; ++p)
