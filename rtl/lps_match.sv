@@ -112,6 +112,18 @@ module lps_match
     return result;
   endfunction
 
+  // A chain of 64 ORs stays a chain in synthesis, so rows are ORed as a tree.
+  function automatic logic [P-1:0] or_rows(input logic [P-1:0][P-1:0] rows);
+    logic [P-1:0][P-1:0] level;
+    level = rows;
+    for (int unsigned count = P / 2; count > 0; count = count / 2) begin
+      for (int unsigned row = 0; row < count; row++) begin
+        level[row] = level[2*row] | level[2*row+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   // ===========================================================================
   // Step decode
   // ===========================================================================
@@ -217,11 +229,12 @@ module lps_match
   // Outputs are found matched from the accept records, beside the grant
   // arbiters, because the column OR does not fit behind the accept arbiter.
   always_comb begin
-    output_matched = '0;
+    logic [P-1:0][P-1:0] accepted;
     for (int i = 0; i < P; i++) begin
       input_matched[i] = accept[i].valid;
-      output_matched |= P'(accept[i].valid) << accept[i].out_port[INDEX_W-1:0];
+      accepted[i]      = P'(accept[i].valid) << accept[i].out_port[INDEX_W-1:0];
     end
+    output_matched = or_rows(accepted);
   end
 
   // ===========================================================================

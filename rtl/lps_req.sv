@@ -45,6 +45,30 @@ module lps_req
     return (engine == 0) ? PH_COMMIT_A : PH_COMMIT_B;
   endfunction
 
+  // Rows are ORed as trees, because a chain of 64 ORs stays a chain in
+  // synthesis.
+  function automatic logic [P-1:0] or_rows(input logic [P-1:0][P-1:0] rows);
+    logic [P-1:0][P-1:0] level;
+    level = rows;
+    for (int unsigned count = P / 2; count > 0; count = count / 2) begin
+      for (int unsigned row = 0; row < count; row++) begin
+        level[row] = level[2*row] | level[2*row+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic [P*C-1:0] or_voq_rows(input logic [P-1:0][P*C-1:0] rows);
+    logic [P-1:0][P*C-1:0] level;
+    level = rows;
+    for (int unsigned count = P / 2; count > 0; count = count / 2) begin
+      for (int unsigned row = 0; row < count; row++) begin
+        level[row] = level[2*row] | level[2*row+1];
+      end
+    end
+    return level[0];
+  endfunction
+
   // ===========================================================================
   // Class planes
   // ===========================================================================
@@ -222,10 +246,7 @@ module lps_req
   // sampling registers of lps_match in the same cycle. Keep it to the two
   // 64-input OR reductions and a few gates.
   always_comb begin
-    input_strict = '0;
-    for (int o = 0; o < P; o++) begin
-      input_strict |= strict[o];
-    end
+    input_strict = or_rows(strict);
 
     for (int o = 0; o < P; o++) begin
       output_deficit[o] = |(pair_deficit[o] & ~input_strict);
@@ -296,16 +317,16 @@ module lps_req
   // input before the decode. A matching is one-to-one, so every output takes
   // at most one charge.
   always_comb begin
-    charge = '0;
+    logic [P-1:0][P*C-1:0] charge_rows;
     for (int i = 0; i < P; i++) begin
       committed[i] = '0;
       for (int e = 0; e < E; e++) begin
         if (commit[e][i].valid) committed[i] = commit[e][i];
       end
-      if (committed[i].valid) begin
-        charge[committed[i].out_port[OUTPUT_W-1:0]][committed[i].tclass[CLASS_SEL_W-1:0]] = 1'b1;
-      end
+      charge_rows[i] = (P * C)'(committed[i].valid)
+          << {committed[i].out_port[OUTPUT_W-1:0], committed[i].tclass[CLASS_SEL_W-1:0]};
     end
+    charge = or_voq_rows(charge_rows);
   end
 
   always_comb begin
