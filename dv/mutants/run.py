@@ -13,6 +13,7 @@ reported with its reason and does not fail the run.
 """
 import argparse
 import concurrent.futures
+import difflib
 import pathlib
 import re
 import shutil
@@ -22,6 +23,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 KNOWN = ROOT / "dv/mutants/known.tsv"
 COPIED = ["Makefile", "rtl", "dv", "sw"]
+# commit of the first draw, whose line numbers the table holds
+DRAW_COMMIT = "f63e6de783593566c68d3444cd8022de8e5c9644"
 
 
 def read_tsv(path):
@@ -30,15 +33,36 @@ def read_tsv(path):
     return [dict(zip(header, line.split("\t"))) for line in lines[1:]]
 
 
+def drawn_line(row, lines):
+    """Index of the drawn line in the current file, or None when it is gone.
+
+    The row's line number holds at the draw. Later edits move lines, so the
+    file as it was at the draw is matched against the current one and the
+    drawn line is followed to its new place.
+    """
+    index = int(row["line"]) - 1
+    if index < len(lines) and row["old"] in lines[index]:
+        return index
+    drawn = subprocess.run(["git", "-C", str(ROOT), "show", f"{DRAW_COMMIT}:{row['file']}"],
+                           capture_output=True, text=True)
+    if drawn.returncode == 0:
+        matcher = difflib.SequenceMatcher(None, drawn.stdout.splitlines(keepends=True), lines,
+                                          autojunk=False)
+        for old_start, new_start, size in matcher.get_matching_blocks():
+            if old_start <= index < old_start + size:
+                moved = new_start + index - old_start
+                return moved if row["old"] in lines[moved] else None
+        return None
+    hits = [n for n, text in enumerate(lines) if row["old"] in text]
+    return hits[0] if len(hits) == 1 else None
+
+
 def apply(tree, row):
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or row["old"] not in lines[index]:
-        hits = [n for n, text in enumerate(lines) if row["old"] in text]
-        if len(hits) != 1:
-            return False
-        index = hits[0]
+    index = drawn_line(row, lines)
+    if index is None:
+        return False
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     return True
