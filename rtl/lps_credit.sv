@@ -78,9 +78,9 @@ module lps_credit
     // Return events
     // =========================================================================
 
-    function automatic lps_grant_t res_grant(input lps_res_evt_t evt, input logic kind);
+    function automatic lps_grant_t res_grant(input lps_res_evt_t evt, input logic ambiguous);
       lps_grant_t rec;
-      rec.valid    = evt.valid && kind;
+      rec.valid    = evt.valid && (ambiguous ? evt.ambiguous : evt.missed);
       rec.out_port = evt.out_port;
       rec.tclass   = evt.tclass;
       return rec;
@@ -100,7 +100,7 @@ module lps_credit
 
     always_comb begin
       for (int i = 0; i < P; i++) begin
-        event_next[i] = res_grant(res_evt[i], res_evt[i].missed);
+        event_next[i] = res_grant(res_evt[i], 1'b0);
         if (phase == PH_CANCEL_A) event_next[i] = cancelled[0][i];
         if (phase == PH_CANCEL_B) event_next[i] = cancel_b[i];
       end
@@ -277,7 +277,7 @@ module lps_credit
     logic       [P-1:0][C-1:0] consume;
 
     always_comb begin
-      for (int i = 0; i < P; i++) ambiguous_evt[i] = res_grant(res_evt[i], res_evt[i].ambiguous);
+      for (int i = 0; i < P; i++) ambiguous_evt[i] = res_grant(res_evt[i], 1'b1);
     end
 
     assign ambiguous_output = output_rows(ambiguous_evt);
@@ -416,7 +416,7 @@ module lps_credit
     end
 
     logic unused_inputs;
-    assign unused_inputs = ^{link, commit};
+    assign unused_inputs = ^{link, global_cfg, commit};
 
   end
 
