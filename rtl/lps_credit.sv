@@ -377,12 +377,10 @@ module lps_credit
         end
         audit_timer <= '0;
         class_ok_q  <= '0;
-        credit_err  <= '0;
       end else begin
         audit_state <= state_d;
         credit_q    <= credit_d;
         for (int o = 0; o < P; o++) begin
-          credit_err[o] <= |overflow[o];
           for (int c = 0; c < C; c++) begin
             class_ok_q[o][c] <= ok_d[o][c];
             if (audit_start[o][c]) begin
@@ -393,6 +391,24 @@ module lps_credit
           end
         end
       end
+    end
+
+    // One CREDIT event per overflowing class. The classes of an output are
+    // reported one per cycle after the add, well before the next one.
+    logic [P-1:0][C-1:0] overflow_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        overflow_q <= '0;
+      end else begin
+        for (int o = 0; o < P; o++) begin
+          overflow_q[o] <= add_slot ? overflow[o] : overflow_q[o] >> 1;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int o = 0; o < P; o++) credit_err[o] = overflow_q[o][0];
     end
 
     // =========================================================================
