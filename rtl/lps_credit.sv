@@ -78,9 +78,9 @@ module lps_credit
     // Return events
     // =========================================================================
 
-    function automatic lps_grant_t res_grant(input lps_res_evt_t evt, input logic kind);
+    function automatic lps_grant_t res_grant(input lps_res_evt_t evt, input logic ambiguous);
       lps_grant_t rec;
-      rec.valid    = evt.valid && kind;
+      rec.valid    = evt.valid && (ambiguous ? evt.ambiguous : evt.missed);
       rec.out_port = evt.out_port;
       rec.tclass   = evt.tclass;
       return rec;
@@ -100,7 +100,7 @@ module lps_credit
 
     always_comb begin
       for (int i = 0; i < P; i++) begin
-        event_next[i] = res_grant(res_evt[i], res_evt[i].missed);
+        event_next[i] = res_grant(res_evt[i], 1'b0);
         if (phase == PH_CANCEL_A) event_next[i] = cancelled[0][i];
         if (phase == PH_CANCEL_B) event_next[i] = cancel_b[i];
       end
@@ -277,7 +277,7 @@ module lps_credit
     logic       [P-1:0][C-1:0] consume;
 
     always_comb begin
-      for (int i = 0; i < P; i++) ambiguous_evt[i] = res_grant(res_evt[i], res_evt[i].ambiguous);
+      for (int i = 0; i < P; i++) ambiguous_evt[i] = res_grant(res_evt[i], 1'b1);
     end
 
     assign ambiguous_output = output_rows(ambiguous_evt);
@@ -377,12 +377,10 @@ module lps_credit
         end
         audit_timer <= '0;
         class_ok_q  <= '0;
-        credit_err  <= '0;
       end else begin
         audit_state <= state_d;
         credit_q    <= credit_d;
         for (int o = 0; o < P; o++) begin
-          credit_err[o] <= |overflow[o];
           for (int c = 0; c < C; c++) begin
             class_ok_q[o][c] <= ok_d[o][c];
             if (audit_start[o][c]) begin
@@ -393,6 +391,24 @@ module lps_credit
           end
         end
       end
+    end
+
+    // One CREDIT event per overflowing class. The classes of an output are
+    // reported one per cycle after the add, well before the next one.
+    logic [P-1:0][C-1:0] overflow_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        overflow_q <= '0;
+      end else begin
+        for (int o = 0; o < P; o++) begin
+          overflow_q[o] <= add_slot ? overflow[o] : overflow_q[o] >> 1;
+        end
+      end
+    end
+
+    always_comb begin
+      for (int o = 0; o < P; o++) credit_err[o] = overflow_q[o][0];
     end
 
     // =========================================================================
@@ -416,7 +432,7 @@ module lps_credit
     end
 
     logic unused_inputs;
-    assign unused_inputs = ^{link, commit};
+    assign unused_inputs = ^{link, global_cfg, commit};
 
   end
 
