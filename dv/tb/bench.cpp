@@ -149,6 +149,9 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
           case InjectSpec::kStaleMarker:
             faults.marker_offset = static_cast<int>(inject.length);
             break;
+          case InjectSpec::kSeqLoss:
+            faults.seq_losses.push_back({inject.seq, inject.at, static_cast<int>(inject.length)});
+            break;
         }
       }
     }
@@ -641,9 +644,10 @@ void Bench::slot_work() {
   crossbar_.switch_cells(dut_slot_, epoch_, xbar_, arriving, egress_, errors);
   if (spec_.check("xbar"))
     for (const std::string& error : errors) fail("xbar", error);
-  for (Egress& buffer : egress_) {
+  for (int o = 0; o < kPorts; ++o) {
+    if (held(o, tslot)) continue;
     Cell cell;
-    if (!buffer.drain(cell)) continue;
+    if (!egress_[o].drain(cell)) continue;
     if (stats_.seen.size() <= cell.id) stats_.seen.resize(cell.id + 1 + (cell.id >> 1), 0);
     if (stats_.seen[cell.id]++) {
       ++stats_.duplicates;
@@ -1299,6 +1303,12 @@ void Bench::fail(const std::string& check, const std::string& text) {
   if (mismatches_ >= kErrorLimit || errors_ >= 4 * kErrorLimit) stop_ = true;
 }
 
+bool Bench::held(int output, long tslot) const {
+  for (const HoldSpec& hold : spec_.holds)
+    if (hold.outputs.contains(output) && tslot >= hold.at && tslot < hold.at + hold.length) return true;
+  return false;
+}
+
 void Bench::figure(const std::string& label, const std::string& value) {
   std::printf("  %-30s %s\n", label.c_str(), value.c_str());
 }
@@ -1427,6 +1437,13 @@ void Bench::finish_checks() {
     for (int p = 0; p < kPorts; ++p)
       applied += grant_links_[p].faults_applied() + ingress_links_[p].faults_applied();
     figure("link faults applied", std::to_string(applied));
+    for (int p = 0; p < kPorts; ++p) {
+      const std::vector<long>& slots = ingress_links_[p].seq_loss_slots();
+      if (slots.empty()) continue;
+      std::ostringstream text;
+      for (const long slot : slots) text << (&slot == &slots.front() ? "" : " ") << slot;
+      figure("ingress " + std::to_string(p) + " lost by seq at", text.str());
+    }
   }
 
   if (spec_.check("cells")) {
@@ -1597,6 +1614,13 @@ void Bench::report_targets() {
                       bound, xoff_slots);
         figure("egress", text);
         if (peak > bound || xoff_slots == 0) fail("target", std::string("egress ") + text);
+        break;
+      }
+      case TargetSpec::kPeak: {
+        const int peak = egress_[target.out_port].peak();
+        std::snprintf(text, sizeof text, "peak %d cells, at most %ld", peak, target.within);
+        figure("egress " + std::to_string(target.out_port), text);
+        if (peak > target.within) fail("target", "egress " + std::to_string(target.out_port) + " " + text);
         break;
       }
     }

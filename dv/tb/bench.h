@@ -117,6 +117,7 @@ class Bench {
   void fail(const std::string& check, const std::string& text);
   void mismatch(int port, const std::string& what, uint64_t expected, uint64_t seen);
   bool drained() const;
+  bool held(int output, long tslot) const;
   void check_status_registers();
   void check_ports();
   void check_counters();

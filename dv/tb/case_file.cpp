@@ -172,6 +172,14 @@ void parse_inject(LineReader& line, CaseSpec& spec) {
     inject.kind = InjectSpec::kStaleMarker;
     inject.length = line.integer();
     if (inject.direction != InjectSpec::kIngress) line.fail("stale_marker is an ingress fault");
+  } else if (kind == "seq") {
+    inject.kind = InjectSpec::kSeqLoss;
+    inject.seq = static_cast<int>(line.integer());
+    inject.at = line.integer();
+    inject.length = line.integer();
+    if (inject.direction != InjectSpec::kIngress) line.fail("seq is an ingress fault");
+    if (inject.seq < 0 || inject.seq > 255) line.fail("seq outside 0 to 255");
+    if (inject.length < 1) line.fail("seq loss count below 1");
   } else {
     line.fail("unknown fault " + kind);
   }
@@ -228,6 +236,10 @@ void parse_target(LineReader& line, CaseSpec& spec) {
     const auto found = kPortRegisters.find("CNT_" + name);
     if (found == kPortRegisters.end()) line.fail("unknown counter " + name);
     target.out_port = static_cast<int>(found->second);
+    target.within = line.integer();
+  } else if (kind == "peak") {
+    target.kind = TargetSpec::kPeak;
+    target.out_port = line.port();
     target.within = line.integer();
   } else if (kind == "nulls") {
     target.kind = TargetSpec::kNulls;
@@ -319,6 +331,13 @@ CaseSpec load_case(const std::string& path) {
       pause.fraction = line.real();
       pause.mean_length = line.real();
       spec.pauses.push_back(pause);
+    } else if (key == "hold") {
+      HoldSpec hold;
+      hold.outputs = line.ports();
+      hold.at = line.integer();
+      hold.length = line.integer();
+      if (hold.length < 1) line.fail("hold length below 1");
+      spec.holds.push_back(hold);
     } else if (key == "xoff") {
       spec.xoff_threshold = static_cast<int>(line.integer());
     } else if (key == "inject") {

@@ -50,10 +50,18 @@ struct PauseSpec {
 struct InjectSpec {
   enum Direction { kGrant, kIngress, kBoth } direction = kBoth;
   PortRange ports;
-  enum Kind { kCorrupt, kDrop, kDuplicate, kStale, kLoss, kStaleMarker } kind = kCorrupt;
+  enum Kind { kCorrupt, kDrop, kDuplicate, kStale, kLoss, kStaleMarker, kSeqLoss } kind = kCorrupt;
   double rate = 0.0;
   long at = 0;                    // traffic slot of a loss run
   long length = 0;                // loss run length, stale age, marker offset
+  int seq = 0;                    // seq of the word lost by kSeqLoss
+};
+
+// Downstream of the outputs paused for a fixed run of traffic slots
+struct HoldSpec {
+  PortRange outputs;
+  long at = 0;
+  long length = 0;
 };
 
 struct TargetSpec {
@@ -71,7 +79,8 @@ struct TargetSpec {
     kSnapshot,
     kDownGrant,
     kCounted,
-    kSnapInFlight
+    kSnapInFlight,
+    kPeak
   } kind = kThroughput;
   double value = 0.0;
   double tolerance = 0.0;
@@ -114,6 +123,7 @@ struct CaseSpec {
 
   std::vector<QuantumSpec> quanta;
   std::vector<PauseSpec> pauses;
+  std::vector<HoldSpec> holds;
   int xoff_threshold = 16;
   std::vector<InjectSpec> injections;
   std::vector<ResetSpec> resets;

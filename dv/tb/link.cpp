@@ -25,6 +25,14 @@ LinkWord Link::transfer(const LinkWord& sent, long traffic_slot) {
       out.valid = false;
       faulty = true;
     }
+  for (LinkFaults::SeqLoss& loss : faults_.seq_losses)
+    if (!faulty && out.valid && loss.count > 0 && traffic_slot >= loss.from &&
+        decode_ingress(out.word).seq == loss.seq) {
+      out.valid = false;
+      faulty = true;
+      --loss.count;
+      seq_loss_slots_.push_back(traffic_slot);
+    }
   if (!faulty && faults_.drop > 0.0 && unit_(rng_) < faults_.drop) {
     out.valid = false;
     faulty = true;

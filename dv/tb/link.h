@@ -46,6 +46,8 @@ struct LinkFaults {
   struct Run { long first, last; };
   std::vector<Run> losses;        // traffic slots, inclusive
   int marker_offset = -1;         // stale word this many slots before the echo
+  struct SeqLoss { int seq; long from; int count; };
+  std::vector<SeqLoss> seq_losses;
 };
 
 class Link {
@@ -63,6 +65,9 @@ class Link {
 
   long faults_applied() const { return faults_applied_; }
 
+  // Traffic slots of the words lost by seq, in order
+  const std::vector<long>& seq_loss_slots() const { return seq_loss_slots_; }
+
  private:
   DelayLine<LinkWord> line_;
   std::deque<LinkWord> history_;
@@ -72,6 +77,7 @@ class Link {
   long planted_in_ = -1;
   int planted_seq_ = 0;
   long faults_applied_ = 0;
+  std::vector<long> seq_loss_slots_;
 };
 
 }  // namespace tb
