@@ -16,6 +16,7 @@ TEST_TARGETS :=
 all: lint elab test
 
 include $(wildcard dv/*.mk)
+include $(wildcard syn/*.mk)
 
 # -----------------------------------------------------------------------------
 # lint

@@ -1,0 +1,76 @@
+# =============================================================================
+# lps_asap7.sdc : Lipsia-SCH timing constraints for ASAP7
+# =============================================================================
+
+# -----------------------------------------------------------------------------
+# Clocks (ps)
+# -----------------------------------------------------------------------------
+
+set clk_period      2083
+set pclk_period     10000
+set port_share      0.3
+set clock_ports     [get_ports -quiet {clk pclk}]
+set reset_ports     [get_ports -quiet {rst_n presetn}]
+set apb_inputs      [get_ports -quiet {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
+set apb_outputs     [get_ports -quiet {prdata* pready pslverr}]
+
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# The APB clock is not given a frequency by the specification. 100 MHz is
+# used as a typical register bus rate, slower than the core.
+if {[llength [get_ports -quiet pclk]] > 0} {
+  create_clock -name pclk -period $pclk_period [get_ports pclk]
+  set_clock_uncertainty 50 [get_clocks pclk]
+}
+
+# -----------------------------------------------------------------------------
+# Port delays
+# -----------------------------------------------------------------------------
+
+# core ports are every port that is not a clock, a reset or on the APB
+set other_ports [concat $clock_ports $reset_ports $apb_inputs $apb_outputs]
+set other_names [lmap port $other_ports {get_full_name $port}]
+set core_inputs  [lmap port [all_inputs] {
+  if {[get_full_name $port] in $other_names} continue
+  set port
+}]
+set core_outputs [lmap port [all_outputs] {
+  if {[get_full_name $port] in $other_names} continue
+  set port
+}]
+
+set_input_delay  -max [expr {$port_share * $clk_period}] -clock clk $core_inputs
+set_input_delay  -min 0                                  -clock clk $core_inputs
+set_output_delay -max [expr {$port_share * $clk_period}] -clock clk $core_outputs
+set_output_delay -min 0                                  -clock clk $core_outputs
+
+if {[llength [get_ports -quiet pclk]] > 0} {
+  set_input_delay  -max [expr {$port_share * $pclk_period}] -clock pclk $apb_inputs
+  set_input_delay  -min 0                                   -clock pclk $apb_inputs
+  set_output_delay -max [expr {$port_share * $pclk_period}] -clock pclk $apb_outputs
+  set_output_delay -min 0                                   -clock pclk $apb_outputs
+}
+
+set_input_delay  -max 0 -clock clk $reset_ports
+set_input_delay  -min 0 -clock clk $reset_ports
+
+set_load 2.0 [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $core_inputs
+
+# -----------------------------------------------------------------------------
+# Exceptions
+# -----------------------------------------------------------------------------
+
+# Both resets are asserted asynchronously and released synchronously to their
+# own clock by the system. Their trees are only built at placement, so they are
+# left out of timing until then.
+set_false_path -from $reset_ports
+
+# The only crossing between clk and pclk is the request and acknowledge
+# handshake in lps_csr. Each side samples the other through an lps_sync stage
+# and the request payload is held stable until the acknowledge returns, so no
+# path between the two clocks needs a single-cycle check.
+if {[llength [get_ports -quiet pclk]] > 0} {
+  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+}

@@ -1,0 +1,205 @@
+// =============================================================================
+// lps_match_slice.sv : one grant and accept iteration, registered
+// =============================================================================
+
+module lps_match_slice
+  import lps_pkg::*;
+#(
+    parameter  int unsigned P       = 64,
+    localparam int unsigned INDEX_W = $clog2(P),
+    localparam int unsigned TIERS   = 2
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic [P-1:0][  TIERS-1:0][      P-1:0] req_ahead_in,
+    input  logic [P-1:0][  TIERS-1:0][      P-1:0] req_wrapped_in,
+    input  logic [P-1:0]                           got_grant_in,
+    input  logic [P-1:0]                           matched_in,
+    input  logic [P-1:0][      P-1:0]              accept_onehot_in,
+    input  logic [P-1:0][INDEX_W-1:0]              accept_start_in,
+    input  logic [P-1:0][      P-1:0][CLASS_W-1:0] pair_class_in,
+    output logic [P-1:0][      P-1:0]              chosen_out,
+    output logic [P-1:0][INDEX_W-1:0]              chosen_output_out,
+    output logic [P-1:0][CLASS_W-1:0]              chosen_class_out,
+    output logic [P-1:0]                           got_grant_out
+);
+
+  // ===========================================================================
+  // Launch registers
+  // ===========================================================================
+
+  logic [P-1:0][  TIERS-1:0][      P-1:0] req_ahead;
+  logic [P-1:0][  TIERS-1:0][      P-1:0] req_wrapped;
+  logic [P-1:0]                           got_grant;
+  logic [P-1:0]                           output_matched;
+  logic [P-1:0][      P-1:0]              accept_onehot;
+  logic [P-1:0][INDEX_W-1:0]              accept_start;
+  logic [P-1:0][      P-1:0][CLASS_W-1:0] pair_class;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_ahead      <= '0;
+      req_wrapped    <= '0;
+      got_grant      <= '0;
+      output_matched <= '0;
+      accept_onehot  <= '0;
+      accept_start   <= '0;
+      pair_class     <= '0;
+    end else begin
+      req_ahead      <= req_ahead_in;
+      req_wrapped    <= req_wrapped_in;
+      got_grant      <= got_grant_in;
+      output_matched <= matched_in;
+      accept_onehot  <= accept_onehot_in;
+      accept_start   <= accept_start_in;
+      pair_class     <= pair_class_in;
+    end
+  end
+
+  // ===========================================================================
+  // Request masking
+  // ===========================================================================
+
+  logic [P-1:0][TIERS-1:0][P-1:0] masked_ahead;
+  logic [P-1:0][TIERS-1:0][P-1:0] masked_wrapped;
+
+  always_comb begin
+    for (int o = 0; o < P; o++) begin
+      for (int t = 0; t < TIERS; t++) begin
+        masked_ahead[o][t]   = req_ahead[o][t] & ~got_grant;
+        masked_wrapped[o][t] = req_wrapped[o][t] & ~got_grant;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Grant arbiters
+  // ===========================================================================
+
+  logic [P-1:0][    P-1:0][CLASS_W-1:0] class_by_output;
+  logic [P-1:0][TIERS-1:0][      P-1:0] grant_onehot;
+  logic [P-1:0][TIERS-1:0][INDEX_W-1:0] grant_index;
+  logic [P-1:0][TIERS-1:0][CLASS_W-1:0] grant_class;
+  logic [P-1:0][TIERS-1:0]              grant_valid;
+
+  for (genvar o = 0; o < P; o++) begin : g_class_column
+    for (genvar i = 0; i < P; i++) begin : g_input
+      assign class_by_output[o][i] = pair_class[i][o];
+    end
+  end
+
+  for (genvar o = 0; o < P; o++) begin : g_grant
+    for (genvar t = 0; t < TIERS; t++) begin : g_tier
+      lps_rr_arb #(
+          .N     (P),
+          .DATA_W(CLASS_W)
+      ) u_arb (
+          .req_ahead  (masked_ahead[o][t]),
+          .req_wrapped(masked_wrapped[o][t]),
+          .data       (class_by_output[o]),
+          .grant      (grant_onehot[o][t]),
+          .index      (grant_index[o][t]),
+          .grant_data (grant_class[o][t]),
+          .valid      (grant_valid[o][t])
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Output gating and offers
+  // ===========================================================================
+
+  logic [P-1:0][P-1:0] accept_column;
+  logic [P-1:0]        output_taken;
+  logic [P-1:0][P-1:0] accept_mask;
+
+  for (genvar o = 0; o < P; o++) begin : g_accept_column
+    for (genvar i = 0; i < P; i++) begin : g_input
+      assign accept_column[o][i] = accept_onehot[i][o];
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < P; o++) begin
+      output_taken[o] = output_matched[o] || (|accept_column[o]);
+    end
+    for (int i = 0; i < P; i++) begin
+      accept_mask[i] = {P{1'b1}} << accept_start[i];
+    end
+  end
+
+  // The offer net is kept so that the grant half of the path can be timed on
+  // its own. It costs one optimization boundary between the two halves.
+  (* keep *)logic [P-1:0][TIERS-1:0][P-1:0] offer_ahead;
+  (* keep *)logic [P-1:0][TIERS-1:0][P-1:0] offer_wrapped;
+
+  for (genvar i = 0; i < P; i++) begin : g_offer_input
+    for (genvar o = 0; o < P; o++) begin : g_output
+      logic ahead;
+      logic live_tier0;
+      logic live_tier1;
+
+      assign ahead = accept_mask[i][o];
+      assign live_tier0 = grant_onehot[o][0][i] && !output_taken[o];
+      assign live_tier1 = grant_onehot[o][1][i] && !grant_valid[o][0] && !output_taken[o];
+
+      assign offer_ahead[i][0][o] = live_tier0 && ahead;
+      assign offer_wrapped[i][0][o] = live_tier0 && !ahead;
+      assign offer_ahead[i][1][o] = live_tier1 && ahead;
+      assign offer_wrapped[i][1][o] = live_tier1 && !ahead;
+    end
+  end
+
+  // ===========================================================================
+  // Accept arbiters
+  // ===========================================================================
+
+  logic [P-1:0][TIERS-1:0][      P-1:0] accept_tier_onehot;
+  logic [P-1:0][TIERS-1:0][INDEX_W-1:0] accept_tier_index;
+  logic [P-1:0][TIERS-1:0][CLASS_W-1:0] accept_tier_class;
+  logic [P-1:0][TIERS-1:0]              accept_tier_valid;
+
+  for (genvar i = 0; i < P; i++) begin : g_accept
+    for (genvar t = 0; t < TIERS; t++) begin : g_tier
+      lps_rr_arb #(
+          .N     (P),
+          .DATA_W(CLASS_W)
+      ) u_arb (
+          .req_ahead  (offer_ahead[i][t]),
+          .req_wrapped(offer_wrapped[i][t]),
+          .data       (pair_class[i]),
+          .grant      (accept_tier_onehot[i][t]),
+          .index      (accept_tier_index[i][t]),
+          .grant_data (accept_tier_class[i][t]),
+          .valid      (accept_tier_valid[i][t])
+      );
+    end
+  end
+
+  // ===========================================================================
+  // Capture registers
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chosen_out        <= '0;
+      chosen_output_out <= '0;
+      chosen_class_out  <= '0;
+      got_grant_out     <= '0;
+    end else begin
+      for (int i = 0; i < P; i++) begin
+        got_grant_out[i] <= accept_tier_valid[i][0] || accept_tier_valid[i][1];
+        if (accept_tier_valid[i][0]) begin
+          chosen_out[i]        <= accept_tier_onehot[i][0];
+          chosen_output_out[i] <= accept_tier_index[i][0];
+          chosen_class_out[i]  <= accept_tier_class[i][0];
+        end else begin
+          chosen_out[i]        <= accept_tier_onehot[i][1];
+          chosen_output_out[i] <= accept_tier_index[i][1];
+          chosen_class_out[i]  <= accept_tier_class[i][1];
+        end
+      end
+    end
+  end
+
+endmodule

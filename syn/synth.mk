@@ -1,0 +1,58 @@
+# =============================================================================
+# synth.mk : ASAP7 synthesis and slow-corner timing
+# =============================================================================
+
+SYN_DIR     := $(abspath $(BUILD))/synth
+SYN_SDC     := $(abspath syn/lps_asap7.sdc)
+SYN_STA     ?= sta
+SYN_BUILDS  := iq64 cioq2
+
+SYN_SOURCES_iq64   := $(abspath $(shell cat rtl/lps_iq64.f))
+SYN_SOURCES_cioq2  := $(abspath $(shell cat rtl/lps_cioq2.f))
+SYN_SOURCES_slice  := $(abspath rtl/lps_pkg.sv rtl/lps_rr_arb.sv syn/lps_match_slice.sv)
+SYN_TOP_iq64       := lps_iq64_top
+SYN_TOP_cioq2      := lps_cioq2_top
+SYN_TOP_slice      := lps_match_slice
+
+# The flow is run with a clean make environment, because this make's own
+# command-line variables would otherwise reach it through MAKEFLAGS. abc can
+# hang on a long TMPDIR, so /tmp is used.
+syn_flow = cd $(SYN_DIR)/$(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
+           make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/$(1)/config.mk \
+           SYN_TOP=$(SYN_TOP_$(1)) SYN_NAME=$(1) SYN_SDC=$(SYN_SDC) \
+           SYN_SOURCES="$(SYN_SOURCES_$(1))"
+
+syn_results = $(SYN_DIR)/$(1)/results/asap7/$(1)/base
+
+.PHONY: synth synth-report $(addprefix synth-,$(SYN_BUILDS) slice)
+
+# -----------------------------------------------------------------------------
+# Both builds, one synthesis at a time
+# -----------------------------------------------------------------------------
+
+synth:
+	$(MAKE) synth-iq64
+	$(MAKE) synth-cioq2
+	$(MAKE) synth-report
+
+synth-report:
+	python3 syn/synth_report.py $(addprefix $(SYN_DIR)/,$(SYN_BUILDS))
+
+# -----------------------------------------------------------------------------
+# One design: flow synthesis, then OpenSTA at the slow corner
+# -----------------------------------------------------------------------------
+
+$(addprefix synth-,$(SYN_BUILDS) slice): synth-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(SYN_TOP_$*)" || { echo "synth: no design named $*"; exit 1; }
+	mkdir -p $(SYN_DIR)/$*
+	cp syn/asap7.cfg $(SYN_DIR)/$*/config.mk
+	$(call syn_flow,$*) synth
+	$(call syn_flow,$*) print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYN_DIR)/$*/libs.txt
+	SYN_LIBS="$$(cat $(SYN_DIR)/$*/libs.txt)" \
+	SYN_NETLIST=$(call syn_results,$*)/1_2_yosys.v \
+	SYN_TOP=$(SYN_TOP_$*) SYN_SDC=$(SYN_SDC) \
+	SYN_REPORT=$(SYN_DIR)/$*/timing.rpt \
+	  $(SYN_STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/$*/sta.log 2>&1 || \
+	  { tail -20 $(SYN_DIR)/$*/sta.log; exit 1; }
+	python3 syn/synth_report.py $(SYN_DIR)/$*
