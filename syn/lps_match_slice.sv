@@ -6,22 +6,23 @@ module lps_match_slice
   import lps_pkg::*;
 #(
     parameter  int unsigned P       = 64,
+    parameter  int unsigned INPUTS  = P,
     localparam int unsigned INDEX_W = $clog2(P),
     localparam int unsigned TIERS   = 2
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic [P-1:0][  TIERS-1:0][      P-1:0] req_ahead_in,
-    input  logic [P-1:0][  TIERS-1:0][      P-1:0] req_wrapped_in,
-    input  logic [P-1:0]                           got_grant_in,
-    input  logic [P-1:0]                           matched_in,
-    input  logic [P-1:0][      P-1:0]              accept_onehot_in,
-    input  logic [P-1:0][INDEX_W-1:0]              accept_start_in,
-    input  logic [P-1:0][      P-1:0][CLASS_W-1:0] pair_class_in,
-    output logic [P-1:0][      P-1:0]              chosen_out,
-    output logic [P-1:0][INDEX_W-1:0]              chosen_output_out,
-    output logic [P-1:0][CLASS_W-1:0]              chosen_class_out,
-    output logic [P-1:0]                           got_grant_out
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic [     P-1:0][  TIERS-1:0][      P-1:0] req_ahead_in,
+    input  logic [     P-1:0][  TIERS-1:0][      P-1:0] req_wrapped_in,
+    input  logic [     P-1:0]                           got_grant_in,
+    input  logic [     P-1:0]                           matched_in,
+    input  logic [     P-1:0][      P-1:0]              accept_onehot_in,
+    input  logic [     P-1:0][INDEX_W-1:0]              accept_start_in,
+    input  logic [     P-1:0][      P-1:0][CLASS_W-1:0] pair_class_in,
+    output logic [INPUTS-1:0][      P-1:0]              chosen_out,
+    output logic [INPUTS-1:0][INDEX_W-1:0]              chosen_output_out,
+    output logic [INPUTS-1:0][CLASS_W-1:0]              chosen_class_out,
+    output logic [INPUTS-1:0]                           got_grant_out
 );
 
   // ===========================================================================
@@ -130,23 +131,27 @@ module lps_match_slice
 
   // The offer net is kept so that the grant half of the path can be timed on
   // its own. It costs one optimization boundary between the two halves.
-  (* keep *)logic [P-1:0][TIERS-1:0][P-1:0] offer_ahead;
-  (* keep *)logic [P-1:0][TIERS-1:0][P-1:0] offer_wrapped;
+  (* keep *)logic [INPUTS-1:0][TIERS-1:0][P-1:0] offer_ahead;
+  (* keep *)logic [INPUTS-1:0][TIERS-1:0][P-1:0] offer_wrapped;
 
-  for (genvar i = 0; i < P; i++) begin : g_offer_input
+  // A cut-down slice keeps the highest inputs, whose grant bits sit at the end
+  // of the arbiter prefix chain.
+  for (genvar k = 0; k < INPUTS; k++) begin : g_offer_input
+    localparam int unsigned I = P - INPUTS + k;
+
     for (genvar o = 0; o < P; o++) begin : g_output
       logic ahead;
       logic live_tier0;
       logic live_tier1;
 
-      assign ahead = accept_mask[i][o];
-      assign live_tier0 = grant_onehot[o][0][i] && !output_taken[o];
-      assign live_tier1 = grant_onehot[o][1][i] && !grant_valid[o][0] && !output_taken[o];
+      assign ahead = accept_mask[I][o];
+      assign live_tier0 = grant_onehot[o][0][I] && !output_taken[o];
+      assign live_tier1 = grant_onehot[o][1][I] && !grant_valid[o][0] && !output_taken[o];
 
-      assign offer_ahead[i][0][o] = live_tier0 && ahead;
-      assign offer_wrapped[i][0][o] = live_tier0 && !ahead;
-      assign offer_ahead[i][1][o] = live_tier1 && ahead;
-      assign offer_wrapped[i][1][o] = live_tier1 && !ahead;
+      assign offer_ahead[k][0][o] = live_tier0 && ahead;
+      assign offer_wrapped[k][0][o] = live_tier0 && !ahead;
+      assign offer_ahead[k][1][o] = live_tier1 && ahead;
+      assign offer_wrapped[k][1][o] = live_tier1 && !ahead;
     end
   end
 
@@ -154,24 +159,26 @@ module lps_match_slice
   // Accept arbiters
   // ===========================================================================
 
-  logic [P-1:0][TIERS-1:0][      P-1:0] accept_tier_onehot;
-  logic [P-1:0][TIERS-1:0][INDEX_W-1:0] accept_tier_index;
-  logic [P-1:0][TIERS-1:0][CLASS_W-1:0] accept_tier_class;
-  logic [P-1:0][TIERS-1:0]              accept_tier_valid;
+  logic [INPUTS-1:0][TIERS-1:0][      P-1:0] accept_tier_onehot;
+  logic [INPUTS-1:0][TIERS-1:0][INDEX_W-1:0] accept_tier_index;
+  logic [INPUTS-1:0][TIERS-1:0][CLASS_W-1:0] accept_tier_class;
+  logic [INPUTS-1:0][TIERS-1:0]              accept_tier_valid;
 
-  for (genvar i = 0; i < P; i++) begin : g_accept
+  for (genvar k = 0; k < INPUTS; k++) begin : g_accept
+    localparam int unsigned I = P - INPUTS + k;
+
     for (genvar t = 0; t < TIERS; t++) begin : g_tier
       lps_rr_arb #(
           .N     (P),
           .DATA_W(CLASS_W)
       ) u_arb (
-          .req_ahead  (offer_ahead[i][t]),
-          .req_wrapped(offer_wrapped[i][t]),
-          .data       (pair_class[i]),
-          .grant      (accept_tier_onehot[i][t]),
-          .index      (accept_tier_index[i][t]),
-          .grant_data (accept_tier_class[i][t]),
-          .valid      (accept_tier_valid[i][t])
+          .req_ahead  (offer_ahead[k][t]),
+          .req_wrapped(offer_wrapped[k][t]),
+          .data       (pair_class[I]),
+          .grant      (accept_tier_onehot[k][t]),
+          .index      (accept_tier_index[k][t]),
+          .grant_data (accept_tier_class[k][t]),
+          .valid      (accept_tier_valid[k][t])
       );
     end
   end
@@ -187,7 +194,7 @@ module lps_match_slice
       chosen_class_out  <= '0;
       got_grant_out     <= '0;
     end else begin
-      for (int i = 0; i < P; i++) begin
+      for (int i = 0; i < INPUTS; i++) begin
         got_grant_out[i] <= accept_tier_valid[i][0] || accept_tier_valid[i][1];
         if (accept_tier_valid[i][0]) begin
           chosen_out[i]        <= accept_tier_onehot[i][0];

@@ -115,7 +115,7 @@ if {$top eq "lps_match_slice"} {
   capture {report_checks -path_delay max -through [get_nets -regexp {.*offer_(ahead|wrapped).*}] \
                -fields {net fanout} -format full -digits 0}
 
-} else {
+} elseif {$top in {lps_iq64_top lps_cioq2_top}} {
 
   set last_engine [expr {$top eq "lps_cioq2_top" ? 1 : 0}]
   set match_any   {u_match\.}

@@ -2,17 +2,27 @@
 # synth.mk : ASAP7 synthesis and slow-corner timing
 # =============================================================================
 
-SYN_DIR     := $(abspath $(BUILD))/synth
-SYN_SDC     := $(abspath syn/lps_asap7.sdc)
-SYN_STA     ?= sta
-SYN_BUILDS  := iq64 cioq2
+SYN_DIR             := $(abspath $(BUILD))/synth
+SYN_SDC             := $(abspath syn/lps_asap7.sdc)
+SYN_STA             ?= sta
+SYN_BUILDS          := iq64 cioq2
 
-SYN_SOURCES_iq64   := $(abspath $(shell cat rtl/lps_iq64.f))
-SYN_SOURCES_cioq2  := $(abspath $(shell cat rtl/lps_cioq2.f))
-SYN_SOURCES_slice  := $(abspath rtl/lps_pkg.sv rtl/lps_rr_arb.sv syn/lps_match_slice.sv)
-SYN_TOP_iq64       := lps_iq64_top
-SYN_TOP_cioq2      := lps_cioq2_top
-SYN_TOP_slice      := lps_match_slice
+SYN_SOURCES_iq64    := $(abspath $(shell cat rtl/lps_iq64.f))
+SYN_SOURCES_cioq2   := $(abspath $(shell cat rtl/lps_cioq2.f))
+SYN_SOURCES_slice   := $(abspath rtl/lps_pkg.sv rtl/lps_rr_arb.sv syn/lps_match_slice.sv)
+SYN_TOP_iq64        := lps_iq64_top
+SYN_TOP_cioq2       := lps_cioq2_top
+SYN_TOP_slice       := lps_match_slice
+
+# the same slice cut down to the accept arbiters of input 63
+SYN_SOURCES_input63 := $(SYN_SOURCES_slice)
+SYN_TOP_input63     := lps_match_slice
+SYN_PARAMS_input63  := INPUTS 1
+
+# units of the IQ64 build at full size, for when the whole design is too large
+SYN_UNITS           := link_rx voq_image credit req match align grant_tx csr
+$(foreach unit,$(SYN_UNITS),$(eval SYN_SOURCES_$(unit) := $(SYN_SOURCES_iq64)))
+$(foreach unit,$(SYN_UNITS),$(eval SYN_TOP_$(unit) := lps_$(unit)))
 
 # The flow is run with a clean make environment, because this make's own
 # command-line variables would otherwise reach it through MAKEFLAGS. abc can
@@ -20,11 +30,12 @@ SYN_TOP_slice      := lps_match_slice
 syn_flow = cd $(SYN_DIR)/$(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
            make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/$(1)/config.mk \
            SYN_TOP=$(SYN_TOP_$(1)) SYN_NAME=$(1) SYN_SDC=$(SYN_SDC) \
-           SYN_SOURCES="$(SYN_SOURCES_$(1))"
+           SYN_SOURCES="$(SYN_SOURCES_$(1))" SYN_PARAMS="$(SYN_PARAMS_$(1))"
 
 syn_results = $(SYN_DIR)/$(1)/results/asap7/$(1)/base
 
-.PHONY: synth synth-report $(addprefix synth-,$(SYN_BUILDS) slice)
+.PHONY: synth synth-report $(addprefix synth-,$(SYN_BUILDS) $(SYN_UNITS) slice input63) \
+        $(addprefix synth-sta-,$(SYN_BUILDS) $(SYN_UNITS) slice input63)
 
 # -----------------------------------------------------------------------------
 # Both builds, one synthesis at a time
@@ -42,12 +53,15 @@ synth-report:
 # One design: flow synthesis, then OpenSTA at the slow corner
 # -----------------------------------------------------------------------------
 
-$(addprefix synth-,$(SYN_BUILDS) slice): synth-%:
+$(addprefix synth-,$(SYN_BUILDS) $(SYN_UNITS) slice input63): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@test -n "$(SYN_TOP_$*)" || { echo "synth: no design named $*"; exit 1; }
 	mkdir -p $(SYN_DIR)/$*
 	cp syn/asap7.cfg $(SYN_DIR)/$*/config.mk
 	$(call syn_flow,$*) synth
+	$(MAKE) synth-sta-$*
+
+# timing only, on the netlist of the last flow run
+$(addprefix synth-sta-,$(SYN_BUILDS) $(SYN_UNITS) slice input63): synth-sta-%:
 	$(call syn_flow,$*) print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYN_DIR)/$*/libs.txt
 	SYN_LIBS="$$(cat $(SYN_DIR)/$*/libs.txt)" \
 	SYN_NETLIST=$(call syn_results,$*)/1_2_yosys.v \

@@ -11,6 +11,7 @@ COMMON_SECTIONS = ["counts", "summary", "worst paths", "worst path"]
 
 NAMED_PATHS = {
     "slice": ["grant_half"],
+    "unit": [],
     "full": [
         "engine_b_to_grant_word",
         "nonempty_to_sampling",
@@ -98,7 +99,12 @@ def through_arrival(lines, pattern, section):
 def summarize(build_dir):
     name = build_dir.name
     sections = read_sections(build_dir / "timing.rpt")
-    kind = "slice" if name == "slice" else "full"
+    if name in ("slice", "input63"):
+        kind = "slice"
+    elif name in ("iq64", "cioq2"):
+        kind = "full"
+    else:
+        kind = "unit"
     expected = COMMON_SECTIONS + [f"path {path}" for path in NAMED_PATHS[kind]]
     if kind == "full":
         expected.append("units")
