@@ -142,9 +142,12 @@ if {$top eq "lps_match_slice"} {
       [registers $match_any] \
       [registers {u_req\.} {deficit}]
 
-  named_path commit_to_credit \
-      [registers $match_any] \
-      [registers {u_credit\.} {credit_q}]
+  # IQ64 has per-output XOFF and no credit registers
+  if {$top eq "lps_cioq2_top"} {
+    named_path commit_to_credit \
+        [registers $match_any] \
+        [registers {u_credit\.} {credit_q}]
+  }
 
   # worst endpoint slack per unit
   section units

@@ -12,15 +12,15 @@ COMMON_SECTIONS = ["counts", "summary", "worst paths", "worst path"]
 NAMED_PATHS = {
     "slice": ["grant_half"],
     "unit": [],
-    "full": [
+    "iq64": [
         "engine_b_to_grant_word",
         "nonempty_to_sampling",
         "commit_to_bank_read",
         "commit_to_bitmap",
         "commit_to_deficit",
-        "commit_to_credit",
     ],
 }
+NAMED_PATHS["cioq2"] = NAMED_PATHS["iq64"] + ["commit_to_credit"]
 
 NUMBER = r"(-?\d+(?:\.\d+)?)"
 
@@ -102,11 +102,11 @@ def summarize(build_dir):
     if name in ("slice", "input63"):
         kind = "slice"
     elif name in ("iq64", "cioq2"):
-        kind = "full"
+        kind = name
     else:
         kind = "unit"
     expected = COMMON_SECTIONS + [f"path {path}" for path in NAMED_PATHS[kind]]
-    if kind == "full":
+    if kind in ("iq64", "cioq2"):
         expected.append("units")
     for section in expected:
         if section not in sections:
