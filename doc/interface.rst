@@ -648,21 +648,24 @@ engine B validates against credits that include engine A's consume of the
 same slot. The first three kinds of return are gathered per slot. The
 returns of slot *s* are the ``egress_fc`` increases of the words sampled in
 slot *s*, the missed resolutions served in the operation window of slot *s*
-and the records cancelled in slot *s*. They are summed per (output, class)
-and added in one step in phase 5 of slot *s* + 1, after engine A has sampled
+and the records cancelled in slot *s*. A record of a port that is down is
+cancelled in the slot in which its grant word would have been built, so the
+records left in the delay line by a link down in slot *s* are cancelled over
+slots *s* to *s* + *d*. The returns are summed per (output, class) and added
+in one step in phase 5 of slot *s* + 1, after engine A has sampled
 m\ :sup:`A`\ :sub:`s+1` and before engine B validates
-m\ :sup:`B`\ :sub:`s`. A sum for a class that is in an audit at the add, or
-whose audit ended in the slot of the sum, is discarded, because the capacity
-written at the end of an audit already counts the cells freed since the
-baseline. A sum that would take the counter above the capacity sets it to
+m\ :sup:`B`\ :sub:`s`. A sum for a class that is in an audit at the add is
+discarded. A sum that would take the counter above the capacity sets it to
 the capacity and counts one CREDIT error at the output's port, which never
 happens while credits are conserved. An audit start and an audit end write
 the counter at once (0 and the capacity).
 
 An audit of (*o*, *c*) masks the class, sets its credit to 0 and takes the
-baseline of ``egress_fc`` from the first good word for that class without
-adding a delta. It starts for all classes of an output when the output's link
-comes up, including the first bring-up after core reset, and for one class
+baseline of ``egress_fc`` from every good word for that class while the
+audit lasts, the word that ends it included, without adding a delta. The
+capacity written at the end therefore already counts every cell freed up to
+that word, and the next word adds only what was freed after it. It starts
+for all classes of an output when the output's link comes up, including the first bring-up after core reset, and for one class
 when a grant of that class to that output resolves as ambiguous or was in
 flight from an input that went down. It ends when the class has been masked
 for at least 2 x 64 + *L* slots and a later word reports the class empty. The

@@ -12,8 +12,8 @@ module lps_match_slice
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
-    input  logic [     P-1:0][  TIERS-1:0][      P-1:0] req_ahead_in,
-    input  logic [     P-1:0][  TIERS-1:0][      P-1:0] req_wrapped_in,
+    input  logic [     P-1:0][  TIERS-1:0][      P-1:0] req_in,
+    input  logic [     P-1:0][      P-1:0]              grant_mask_in,
     input  logic [     P-1:0]                           got_grant_in,
     input  logic [     P-1:0]                           matched_in,
     input  logic [     P-1:0][      P-1:0]              accept_onehot_in,
@@ -29,8 +29,8 @@ module lps_match_slice
   // Launch registers
   // ===========================================================================
 
-  logic [P-1:0][  TIERS-1:0][      P-1:0] req_ahead;
-  logic [P-1:0][  TIERS-1:0][      P-1:0] req_wrapped;
+  logic [P-1:0][  TIERS-1:0][      P-1:0] req;
+  logic [P-1:0][      P-1:0]              grant_mask;
   logic [P-1:0]                           got_grant;
   logic [P-1:0]                           output_matched;
   logic [P-1:0][      P-1:0]              accept_onehot;
@@ -39,16 +39,16 @@ module lps_match_slice
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_ahead      <= '0;
-      req_wrapped    <= '0;
+      req            <= '0;
+      grant_mask     <= '0;
       got_grant      <= '0;
       output_matched <= '0;
       accept_onehot  <= '0;
       accept_start   <= '0;
       pair_class     <= '0;
     end else begin
-      req_ahead      <= req_ahead_in;
-      req_wrapped    <= req_wrapped_in;
+      req            <= req_in;
+      grant_mask     <= grant_mask_in;
       got_grant      <= got_grant_in;
       output_matched <= matched_in;
       accept_onehot  <= accept_onehot_in;
@@ -61,14 +61,12 @@ module lps_match_slice
   // Request masking
   // ===========================================================================
 
-  logic [P-1:0][TIERS-1:0][P-1:0] masked_ahead;
-  logic [P-1:0][TIERS-1:0][P-1:0] masked_wrapped;
+  logic [P-1:0][TIERS-1:0][P-1:0] masked_req;
 
   always_comb begin
     for (int o = 0; o < P; o++) begin
       for (int t = 0; t < TIERS; t++) begin
-        masked_ahead[o][t]   = req_ahead[o][t] & ~got_grant;
-        masked_wrapped[o][t] = req_wrapped[o][t] & ~got_grant;
+        masked_req[o][t] = req[o][t] & ~got_grant;
       end
     end
   end
@@ -77,31 +75,20 @@ module lps_match_slice
   // Grant arbiters
   // ===========================================================================
 
-  logic [P-1:0][    P-1:0][CLASS_W-1:0] class_by_output;
   logic [P-1:0][TIERS-1:0][      P-1:0] grant_onehot;
   logic [P-1:0][TIERS-1:0][INDEX_W-1:0] grant_index;
-  logic [P-1:0][TIERS-1:0][CLASS_W-1:0] grant_class;
   logic [P-1:0][TIERS-1:0]              grant_valid;
-
-  for (genvar o = 0; o < P; o++) begin : g_class_column
-    for (genvar i = 0; i < P; i++) begin : g_input
-      assign class_by_output[o][i] = pair_class[i][o];
-    end
-  end
 
   for (genvar o = 0; o < P; o++) begin : g_grant
     for (genvar t = 0; t < TIERS; t++) begin : g_tier
       lps_rr_arb #(
-          .N     (P),
-          .DATA_W(CLASS_W)
+          .N(P)
       ) u_arb (
-          .req_ahead  (masked_ahead[o][t]),
-          .req_wrapped(masked_wrapped[o][t]),
-          .data       (class_by_output[o]),
-          .grant      (grant_onehot[o][t]),
-          .index      (grant_index[o][t]),
-          .grant_data (grant_class[o][t]),
-          .valid      (grant_valid[o][t])
+          .req       (masked_req[o][t]),
+          .start_mask(grant_mask[o]),
+          .grant     (grant_onehot[o][t]),
+          .index     (grant_index[o][t]),
+          .valid     (grant_valid[o][t])
       );
     end
   end
@@ -131,8 +118,7 @@ module lps_match_slice
 
   // The offer net is kept so that the grant half of the path can be timed on
   // its own. It costs one optimization boundary between the two halves.
-  (* keep *)logic [INPUTS-1:0][TIERS-1:0][P-1:0] offer_ahead;
-  (* keep *)logic [INPUTS-1:0][TIERS-1:0][P-1:0] offer_wrapped;
+  (* keep *)logic [INPUTS-1:0][TIERS-1:0][P-1:0] offer;
 
   // A cut-down slice keeps the highest inputs, whose grant bits sit at the end
   // of the arbiter prefix chain.
@@ -140,18 +126,8 @@ module lps_match_slice
     localparam int unsigned I = P - INPUTS + k;
 
     for (genvar o = 0; o < P; o++) begin : g_output
-      logic ahead;
-      logic live_tier0;
-      logic live_tier1;
-
-      assign ahead = accept_mask[I][o];
-      assign live_tier0 = grant_onehot[o][0][I] && !output_taken[o];
-      assign live_tier1 = grant_onehot[o][1][I] && !grant_valid[o][0] && !output_taken[o];
-
-      assign offer_ahead[k][0][o] = live_tier0 && ahead;
-      assign offer_wrapped[k][0][o] = live_tier0 && !ahead;
-      assign offer_ahead[k][1][o] = live_tier1 && ahead;
-      assign offer_wrapped[k][1][o] = live_tier1 && !ahead;
+      assign offer[k][0][o] = grant_onehot[o][0][I] && !output_taken[o];
+      assign offer[k][1][o] = grant_onehot[o][1][I] && !grant_valid[o][0] && !output_taken[o];
     end
   end
 
@@ -169,17 +145,21 @@ module lps_match_slice
 
     for (genvar t = 0; t < TIERS; t++) begin : g_tier
       lps_rr_arb #(
-          .N     (P),
-          .DATA_W(CLASS_W)
+          .N(P)
       ) u_arb (
-          .req_ahead  (offer_ahead[k][t]),
-          .req_wrapped(offer_wrapped[k][t]),
-          .data       (pair_class[I]),
-          .grant      (accept_tier_onehot[k][t]),
-          .index      (accept_tier_index[k][t]),
-          .grant_data (accept_tier_class[k][t]),
-          .valid      (accept_tier_valid[k][t])
+          .req       (offer[k][t]),
+          .start_mask(accept_mask[I]),
+          .grant     (accept_tier_onehot[k][t]),
+          .index     (accept_tier_index[k][t]),
+          .valid     (accept_tier_valid[k][t])
       );
+
+      always_comb begin
+        accept_tier_class[k][t] = '0;
+        for (int o = 0; o < P; o++) begin
+          accept_tier_class[k][t] |= pair_class[I][o] & {CLASS_W{accept_tier_onehot[k][t][o]}};
+        end
+      end
     end
   end
 

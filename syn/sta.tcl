@@ -112,7 +112,7 @@ capture {report_checks -path_delay max -fields {fanout} -format full -digits 0}
 if {$top eq "lps_match_slice"} {
 
   section "path grant_half"
-  capture {report_checks -path_delay max -through [get_nets -regexp {.*offer_(ahead|wrapped).*}] \
+  capture {report_checks -path_delay max -through [get_nets -regexp {.*offer.*}] \
                -fields {net fanout} -format full -digits 0}
 
 } elseif {$top in {lps_iq64_top lps_cioq2_top}} {

@@ -125,7 +125,7 @@ def summarize(build_dir):
     }
     for path in NAMED_PATHS[kind]:
         section = f"path {path}"
-        through = r"offer_(ahead|wrapped)" if path == "grant_half" else None
+        through = r"offer" if path == "grant_half" else None
         result["paths"][path] = parse_path(sections[section], section, through)
     return name, result
 

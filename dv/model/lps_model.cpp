@@ -456,16 +456,6 @@ void Model::Impl::go_down(int port, int state, bool forced) {
     link.went_down = true;
 
     if (flow_credit()) {
-      // grants still in the delay line never depart
-      for (int64_t matching = slot - 1 - link.delay; matching <= slot - 1; ++matching) {
-        for (int engine = 0; engine < engines; ++engine) {
-          GrantField grant = record(engine, matching, port);
-          if (!grant.valid) continue;
-          return_credit(grant.out_port, grant.tclass, 1);
-          ++grant_returns[grant.out_port][grant.tclass];
-        }
-      }
-
       // departed grants not yet resolved, queued or not yet covered
       for (const QueuedWord& word : queues[port]) {
         for (int op = word.next_op; op < word.positions * engines; ++op) {
@@ -966,6 +956,15 @@ void Model::Impl::drive_outputs() {
     if (link.state == LINK_UP) {
       word.a = record(0, slot - 1 - link.delay, port);
       if (engines == 2) word.b = record(1, slot - 1 - link.delay, port);
+    } else if (flow_credit()) {
+      // a record left in the delay line by a link down is cancelled in the
+      // slot in which its word would have been built
+      for (int engine = 0; engine < engines; ++engine) {
+        GrantField grant = record(engine, slot - 1 - link.delay, port);
+        if (!grant.valid) continue;
+        return_credit(grant.out_port, grant.tclass, 1);
+        ++grant_returns[grant.out_port][grant.tclass];
+      }
     }
     RingEntry& entry = ring[port][(slot + 1) % kRingDepth];
     entry.grant[0] = word.a;

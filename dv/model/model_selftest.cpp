@@ -763,8 +763,8 @@ void test_credit() {
 }
 
 // Input 0 at RTT 8 holds its grants 56 slots in the delay line. A forced
-// down in slot 305 cancels the grant of m_301, and its credit comes back in
-// the next slot.
+// down in slot 305 cancels the grant of m_301 in slot 358, where its word
+// would have been built, and its credit comes back in the next slot.
 void test_credit_cancel() {
   ModelConfig cfg = config(64, 2);
   cfg.credit_cap = 3;
@@ -784,9 +784,15 @@ void test_credit_cancel() {
   cfg.force_down[0] = true;
   model.set_config(cfg);
   bench.step();
-  check(model.link_state(0) == kDown && model.credit(1, 3) == 2 &&
-            model.credit_returns(1, 3) == 1 && model.grant_returns(1, 3) == 1,
-        "cancelled record gathered in the slot of the down");
+  check(model.link_state(0) == kDown && model.credit(1, 3) == 2 && model.grant_returns(1, 3) == 0,
+        "record stays in the delay line after the down");
+  bench.run_until(358);
+  check(model.credit(1, 3) == 2 && model.grant_returns(1, 3) == 0,
+        "record not cancelled before the slot of its word");
+  bench.step();
+  check(model.credit(1, 3) == 2 && model.credit_returns(1, 3) == 1 &&
+            model.grant_returns(1, 3) == 1,
+        "cancelled record gathered in the slot of its word");
   bench.step();
   check(model.credit(1, 3) == 3 && model.audit(1, 3) == 0 && model.counter(1, EVENT_CREDIT) == 0,
         "cancelled record returns its credit without an audit");

@@ -16,7 +16,8 @@ import subprocess
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 # top-level case that each unit's mutants are run against
-UNIT_CASE = {"lps_link_rx": "link_faults", "lps_csr": "class_quanta", "lps_req": "class_quanta"}
+UNIT_CASE = {"lps_link_rx": "link_faults_p8", "lps_csr": "class_quanta", "lps_req": "class_quanta",
+             "lps_credit": "light_random_c8"}
 UNITS = ["lps_link_rx", "lps_voq_image", "lps_req", "lps_match", "lps_credit",
          "lps_grant_tx", "lps_align", "lps_csr"]
 
@@ -93,7 +94,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="lipsia-mutants-first-draw")
-    parser.add_argument("--test", default="light_random")
+    parser.add_argument("--test", default="light_random_p8")
     args = parser.parse_args()
 
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
@@ -116,7 +117,8 @@ def main():
             picked.append(row)
 
     lines = existing[:]
-    for index, (unit, path, number, kind, code) in enumerate(picked, len(existing) + 1):
+    first = max((int(line.split("\t")[0][1:]) for line in existing), default=0) + 1
+    for index, (unit, path, number, kind, code) in enumerate(picked, first):
         operator, new = mutate(code.strip(), index)
         if operator is None:
             continue

@@ -23,8 +23,14 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 KNOWN = ROOT / "dv/mutants/known.tsv"
 COPIED = ["Makefile", "rtl", "dv", "sw"]
-# commit of the first draw, whose line numbers the table holds
-DRAW_COMMIT = "f63e6de783593566c68d3444cd8022de8e5c9644"
+# commit whose RTL each draw read, by the first row id of the draw
+DRAWS = [(1, "f63e6de783593566c68d3444cd8022de8e5c9644"),
+         (31, "14b525c95a9d52d4db46624468068ee257c3839b")]
+
+
+def draw_commit(row):
+    number = int(row["id"][1:])
+    return [commit for first, commit in DRAWS if number >= first][-1]
 
 
 def read_tsv(path):
@@ -43,7 +49,7 @@ def drawn_line(row, lines):
     index = int(row["line"]) - 1
     if index < len(lines) and row["old"] in lines[index]:
         return index
-    drawn = subprocess.run(["git", "-C", str(ROOT), "show", f"{DRAW_COMMIT}:{row['file']}"],
+    drawn = subprocess.run(["git", "-C", str(ROOT), "show", f"{draw_commit(row)}:{row['file']}"],
                            capture_output=True, text=True)
     if drawn.returncode == 0:
         matcher = difflib.SequenceMatcher(None, drawn.stdout.splitlines(keepends=True), lines,
