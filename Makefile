@@ -18,6 +18,9 @@ all: lint elab test
 include $(wildcard dv/*.mk)
 include $(wildcard syn/*.mk)
 
+# mutants run after every other test, so that a failing case shows first
+TEST_TARGETS += test-mutants
+
 # -----------------------------------------------------------------------------
 # lint
 # -----------------------------------------------------------------------------
@@ -56,6 +59,7 @@ clean:
 # mutants (deliberate test bugs, applied to copies under $(BUILD)/mutants)
 # -----------------------------------------------------------------------------
 
-.PHONY: mutants
-mutants:
-	python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants
+.PHONY: mutants test-mutants
+mutants test-mutants:
+	python3 dv/mutants/run.py --work $(abspath $(BUILD))/mutants --jobs $(JOBS)
+

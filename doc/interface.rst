@@ -1,6 +1,6 @@
-=================================
+==================================
 Lipsia-SCH Interface Specification
-=================================
+==================================
 
 .. contents::
    :depth: 2

@@ -14,6 +14,7 @@ reported with its reason and does not fail the run.
 import argparse
 import concurrent.futures
 import difflib
+import os
 import pathlib
 import re
 import shutil
@@ -54,8 +55,9 @@ def drawn_line(row, lines):
     if drawn.returncode == 0:
         matcher = difflib.SequenceMatcher(None, drawn.stdout.splitlines(keepends=True), lines,
                                           autojunk=False)
+        # a lone matching line is no evidence that the drawn line survived
         for old_start, new_start, size in matcher.get_matching_blocks():
-            if old_start <= index < old_start + size:
+            if size >= 3 and old_start <= index < old_start + size:
                 moved = new_start + index - old_start
                 return moved if row["old"] in lines[moved] else None
         return None
@@ -81,6 +83,39 @@ def case_build(case):
     return match.group(1)
 
 
+def build_env(work):
+    """Environment of a mutant build, with ccache where it is installed.
+
+    Every mutant compiles the same testbench and mostly the same model code,
+    so a shared compiler cache saves most of each build.
+    """
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env["OBJCACHE"] = "ccache"
+        env["CCACHE_DIR"] = str(work / "ccache")
+        env["CCACHE_BASEDIR"] = str(work)
+        env["CCACHE_NOHASHDIR"] = "1"
+        env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+    return env
+
+
+def run_unit(row, tree, work, minutes):
+    """Run a unit testbench target against the mutant. Its failure kills it."""
+    try:
+        test = subprocess.run(["make", "-C", str(tree), "BUILD=build", "JOBS=1", row["test"]],
+                              capture_output=True, text=True, timeout=minutes * 60,
+                              env=build_env(work))
+    except subprocess.TimeoutExpired:
+        return "timeout"
+    (tree.parent / "test.log").write_text(test.stdout + test.stderr)
+    # Verilator and compiler errors carry a column, assertion failures do not
+    output = test.stdout + test.stderr
+    if re.search(r"^%Error[-\w]*: \S+:\d+:\d+:", output, re.MULTILINE) or ": error: " in output:
+        return "no-build"
+    shutil.rmtree(tree / "build", ignore_errors=True)
+    return "killed" if test.returncode != 0 else "survived"
+
+
 def run(row, work, minutes):
     tree = work / row["id"] / "tree"
     shutil.rmtree(tree.parent, ignore_errors=True)
@@ -94,12 +129,16 @@ def run(row, work, minutes):
     if not apply(tree, row):
         return "line-gone"
 
+    if row["test"].startswith("test-unit-"):
+        return run_unit(row, tree, work, minutes)
+
     case = tree / "dv/tests/cases" / f"{row['test']}.case"
     if not case.exists():
         return "no-case"
     build = case_build(case)
     make = subprocess.run(["make", "-C", str(tree), "BUILD=build", "JOBS=1",
-                           f"build/tb/{build}/Vtop"], capture_output=True, text=True)
+                           f"build/tb/{build}/Vtop"], capture_output=True, text=True,
+                          env=build_env(work))
     (tree.parent / "build.log").write_text(make.stdout + make.stderr)
     if make.returncode != 0:
         return "no-build"
