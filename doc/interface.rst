@@ -343,6 +343,10 @@ A bad word is dropped entirely and counted: a CRC error first, then a range
 error, then a sequence error. A slot without a valid word is counted as a
 sequence error.
 
+Status bits are not range checked. A word with the expected ``seq`` reports
+only positions that have departed, and bits for positions before the marker
+of the current bring-up are ignored.
+
 6.4 Link down
 -------------
 
@@ -771,5 +775,9 @@ Address            Register      Type  Fields
 0x1030 + 64p       CNT_CREDIT    RC    15:0 count (zero in IQ64)
 =================  ============  ====  =================================================
 
-RC counters clear when written with any value. Reserved bits read as zero.
-Registers of ports at or above *P* are unmapped.
+RC counters clear when written with any value. Reserved bits read as zero,
+and fields without a stated reset value reset to zero. A write of an RO
+register completes without error and has no effect. An address whose bits
+1:0 are not zero is unmapped, and so are the registers of ports at or above
+*P*. The R field of CTRL is checked only when its byte lane is written
+(``pstrb[1]`` high).
