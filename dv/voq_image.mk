@@ -1,0 +1,42 @@
+# =============================================================================
+# voq_image.mk : VOQ image unit testbench
+# =============================================================================
+
+VOQ_DIR       := $(BUILD)/unit/voq_image
+VOQ_TB_DIR    := dv/unit/voq_image
+VOQ_RTL       := $(filter rtl/lps_pkg.sv rtl/lps_ram_% rtl/lps_voq_%,$(shell cat rtl/lps_iq64.f))
+VOQ_SRCS      := $(VOQ_RTL) $(VOQ_TB_DIR)/voq_image_tb.sv
+VOQ_VFLAGS    := --binary --assert --timing --timescale 1ps/1ps \
+                 --x-initial unique --x-assign unique -j $(JOBS)
+
+VOQ_SEQUENCES := snapshot-inflight-heron \
+                 saturated-snapshot-walrus \
+                 snapshot-backlog-otter \
+                 ambiguous-run-lynx \
+                 full-queue-badger \
+                 link-down-busy-falcon \
+                 double-arrival-finch \
+                 commit-window-marten \
+                 reset-read-puffin \
+                 random-amber \
+                 random-basalt \
+                 random-cedar
+
+.PHONY: test-unit-voq-image
+TEST_TARGETS += test-unit-voq-image
+
+# -----------------------------------------------------------------------------
+# build
+# -----------------------------------------------------------------------------
+
+$(VOQ_DIR)/iq8/voq_image_tb: $(VOQ_SRCS) rtl/lps_lint.vlt
+	mkdir -p $(@D)
+	$(VERILATOR) $(VOQ_VFLAGS) -Mdir $(@D) -o voq_image_tb --top-module voq_image_tb \
+	  rtl/lps_lint.vlt $(VOQ_SRCS) > $(@D).log 2>&1 || { tail -50 $(@D).log; exit 1; }
+
+# -----------------------------------------------------------------------------
+# run
+# -----------------------------------------------------------------------------
+
+test-unit-voq-image: $(VOQ_DIR)/iq8/voq_image_tb
+	$(VOQ_TB_DIR)/run.sh $< $(VOQ_DIR)/log $(VOQ_TB_DIR)/known_failures.txt $(VOQ_SEQUENCES)
