@@ -8,6 +8,10 @@ VOQ_RTL       := $(filter rtl/lps_pkg.sv rtl/lps_ram_% rtl/lps_voq_%,$(shell cat
 VOQ_SRCS      := $(VOQ_RTL) $(VOQ_TB_DIR)/voq_image_tb.sv
 VOQ_VFLAGS    := --binary --assert --timing --timescale 1ps/1ps \
                  --x-initial unique --x-assign unique -j $(JOBS)
+VOQ_BUILDS    := iq8 cioq8
+
+VOQ_ENGINES_iq8   := 1
+VOQ_ENGINES_cioq8 := 2
 
 VOQ_SEQUENCES := snapshot-inflight-heron \
                  saturated-snapshot-walrus \
@@ -29,14 +33,16 @@ TEST_TARGETS += test-unit-voq-image
 # build
 # -----------------------------------------------------------------------------
 
-$(VOQ_DIR)/iq8/voq_image_tb: $(VOQ_SRCS) rtl/lps_lint.vlt
+$(VOQ_DIR)/%/voq_image_tb: $(VOQ_SRCS) rtl/lps_lint.vlt
 	mkdir -p $(@D)
 	$(VERILATOR) $(VOQ_VFLAGS) -Mdir $(@D) -o voq_image_tb --top-module voq_image_tb \
-	  rtl/lps_lint.vlt $(VOQ_SRCS) > $(@D).log 2>&1 || { tail -50 $(@D).log; exit 1; }
+	  -GENGINES=$(VOQ_ENGINES_$*) rtl/lps_lint.vlt $(VOQ_SRCS) > $(@D).log 2>&1 || \
+	  { tail -50 $(@D).log; exit 1; }
 
 # -----------------------------------------------------------------------------
 # run
 # -----------------------------------------------------------------------------
 
-test-unit-voq-image: $(VOQ_DIR)/iq8/voq_image_tb
-	$(VOQ_TB_DIR)/run.sh $< $(VOQ_DIR)/log $(VOQ_TB_DIR)/known_failures.txt $(VOQ_SEQUENCES)
+test-unit-voq-image: $(foreach build,$(VOQ_BUILDS),$(VOQ_DIR)/$(build)/voq_image_tb)
+	$(foreach build,$(VOQ_BUILDS),$(VOQ_TB_DIR)/run.sh $(build) $(VOQ_DIR)/$(build)/voq_image_tb \
+	  $(VOQ_DIR)/log/$(build) $(VOQ_TB_DIR)/known_failures.txt $(VOQ_SEQUENCES) &&) true

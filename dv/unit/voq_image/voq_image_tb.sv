@@ -4,14 +4,17 @@
 
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
-module voq_image_tb;
+module voq_image_tb
   import lps_pkg::*;
+#(
+    parameter int unsigned ENGINES = 1
+);
 
   // ===========================================================================
   // Configuration
   // ===========================================================================
 
-  localparam lps_cfg_t CFG = LPS_CFG_IQ8;
+  localparam lps_cfg_t CFG = ENGINES == 1 ? LPS_CFG_IQ8 : LPS_CFG_CIOQ8;
   localparam int unsigned P = CFG.ports;
   localparam int unsigned C = CFG.classes;
   localparam int unsigned E = CFG.engines;
@@ -22,6 +25,8 @@ module voq_image_tb;
   localparam int unsigned QUEUE_WORDS = CFG.op_queue_words;
   localparam int unsigned WINDOW_OPS = 6;
   localparam int unsigned WINDOW_RES = 4;
+  localparam int unsigned FIRST_HALF = E == 1 ? WINDOW_OPS : 3;
+  localparam int unsigned COMMIT_OFFSET = SLOT_CYCLES - 1;
   localparam int unsigned STATUS_SPAN = 3;
   localparam int unsigned HOLD_SLOTS = 70;
   localparam int unsigned AGE_LIMIT = 120;
@@ -307,6 +312,8 @@ module voq_image_tb;
     CLEAR_QUEUED,
     CLEAR_INFLIGHT,
     READS,
+    GRANT_B_EVENTS,
+    SAME_VOQ_ENGINES,
     TALLIES
   } tally_e;
 
@@ -337,16 +344,19 @@ module voq_image_tb;
     res_kind_e          res_kind;
     logic               last;
     logic [SLOT_W-1:0]  born;
+    logic               part;
   } model_op_t;
 
-  int           image        [P] [VOQS];
-  int           inflight     [P] [VOQS];
-  lps_grant_t   ring         [P] [RING];
-  model_op_t    op_queue     [P] [   $];
-  bit           touched      [P] [VOQS];
-  bit           clear_pending[P];
-  lps_res_evt_t events_due   [P] [   $];
-  lps_res_evt_t events_seen  [P] [   $];
+  int           image          [P] [VOQS];
+  int           inflight       [P] [VOQS];
+  lps_grant_t   ring           [P] [RING] [2];
+  int           window_served  [P];
+  int           window_resolved[P];
+  model_op_t    op_queue       [P] [   $];
+  bit           touched        [P] [VOQS];
+  bit           clear_pending  [P];
+  lps_res_evt_t events_due     [P] [   $];
+  lps_res_evt_t events_seen    [P] [   $];
 
   function automatic int voq_of(input int out_port, input int tclass);
     return out_port * (1 << CLASS_W) + tclass;
@@ -415,7 +425,10 @@ module voq_image_tb;
         op.pos = POS_W'(ops.res_first + k);
         op.res_kind = back >= STATUS_SPAN ? KIND_AMBIGUOUS :
                       ops.status[back] ? KIND_APPLIED : KIND_MISSED;
-        op_queue[port].push_back(op);
+        for (int part = 0; part < E; part++) begin
+          op.part = part;
+          op_queue[port].push_back(op);
+        end
       end
     end
     op       = '0;
@@ -435,15 +448,21 @@ module voq_image_tb;
     op_queue[port][$].last = 1'b1;
   endfunction
 
-  function automatic void model_window(input int port);
-    int           served = 0;
-    int           resolved = 0;
+  // The first part opens the window and serves up to FIRST_HALF operations,
+  // the second part serves the rest.
+  function automatic void model_window(input int port, input bit second);
     model_op_t    op;
     lps_grant_t   entry;
     lps_res_evt_t event_out;
+    int           limit;
 
-    for (int v = 0; v < VOQS; v++) touched[port][v] = 1'b0;
-    if (clear_pending[port]) begin
+    limit = second ? WINDOW_OPS : FIRST_HALF;
+    if (!second) begin
+      window_served[port]   = 0;
+      window_resolved[port] = 0;
+      for (int v = 0; v < VOQS; v++) touched[port][v] = 1'b0;
+    end
+    if (!second && clear_pending[port]) begin
       if (op_queue[port].size() > 0) tally[CLEAR_QUEUED]++;
       for (int v = 0; v < VOQS; v++)
       if (inflight[port][v] > 0) begin
@@ -454,19 +473,21 @@ module voq_image_tb;
       clear_pending[port] = 1'b0;
     end
 
-    while (op_queue[port].size() > 0 && served < WINDOW_OPS) begin
+    while (op_queue[port].size() > 0 && window_served[port] < limit) begin
       op = op_queue[port][0];
-      if (op.kind == OP_RESOLVE && resolved == WINDOW_RES) begin
+      // The limit of 4 counts positions. In CIOQ2 a position also takes two of
+      // the 6 operations, one per grant.
+      if (op.kind == OP_RESOLVE && op.part == 0 && window_resolved[port] == WINDOW_RES) begin
         tally[RES_CAP_HIT]++;
         break;
       end
       if (op.kind != OP_RESOLVE) touched[port][op.voq] = 1'b1;
       void'(op_queue[port].pop_front());
-      served++;
+      window_served[port]++;
       case (op.kind)
         OP_RESOLVE: begin
-          resolved++;
-          entry = ring[port][op.pos];
+          if (op.part == 0) window_resolved[port]++;
+          entry = ring[port][op.pos][op.part];
           if (entry.valid) begin
             model_resolve(port, voq_of(entry.out_port, entry.tclass), op.res_kind);
             event_out           = '0;
@@ -477,6 +498,7 @@ module voq_image_tb;
             event_out.ambiguous = op.res_kind == KIND_AMBIGUOUS;
             tally[RES_APPLIED+op.res_kind]++;
             events_due[port].push_back(event_out);
+            if (op.part) tally[GRANT_B_EVENTS]++;
           end
         end
         OP_SNAPSHOT: begin
@@ -622,11 +644,11 @@ module voq_image_tb;
   int unsigned next_position[P];
   int unsigned loss_left    [P];
   bit          applied_flag [P] [SEQS];
-  lps_grant_t  departing    [P] [SEQS];
+  lps_grant_t  departing    [2] [   P] [SEQS];
   lps_rx_ops_t word_plan    [P];
-  lps_grant_t  accept_plan  [P];
-  int unsigned accept_phase [P];
-  lps_grant_t  commit_plan  [P];
+  lps_grant_t  accept_plan  [2] [   P];
+  int unsigned accept_start [2] [   P];
+  lps_grant_t  commit_plan  [2] [   P];
   bit          prefer       [P] [VOQS];
 
   // one deep VOQ per input, class 1 towards the output of the same number
@@ -744,8 +766,12 @@ module voq_image_tb;
     end
   endfunction
 
-  // matching sampled in phase 4 from the nonempty bits just checked
-  function automatic void plan_matching();
+  function automatic int unsigned sample_phase(input int engine);
+    return engine == 0 ? PH_SAMPLE_A : PH_SAMPLE_B;
+  endfunction
+
+  // matching sampled from the nonempty bits just checked
+  function automatic void plan_matching(input int engine);
     bit [P-1:0] taken;
     int         order     [P];
     int         candidates[$];
@@ -763,7 +789,7 @@ module voq_image_tb;
     end
     foreach (order[n]) begin
       automatic int i = order[n];
-      accept_plan[i] = '0;
+      accept_plan[engine][i] = '0;
       if (!link_up[i] || !chance(accept_rate)) continue;
       candidates.delete();
       preferred.delete();
@@ -777,10 +803,10 @@ module voq_image_tb;
       pick = preferred.size() > 0 && chance(0.8) ? preferred[below(preferred.size())] :
           candidates[below(candidates.size())];
       taken[pick>>CLASS_W] = 1'b1;
-      accept_plan[i].valid = 1'b1;
-      accept_plan[i].out_port = pick >> CLASS_W;
-      accept_plan[i].tclass = pick % (1 << CLASS_W);
-      accept_phase[i] = !chance(late_accept_rate) ? 7 : chance(0.5) ? 1 : 3;
+      accept_plan[engine][i].valid = 1'b1;
+      accept_plan[engine][i].out_port = pick >> CLASS_W;
+      accept_plan[engine][i].tclass = pick % (1 << CLASS_W);
+      accept_start[engine][i] = !chance(late_accept_rate) ? 3 : chance(0.5) ? 5 : 7;
     end
   endfunction
 
@@ -819,10 +845,13 @@ module voq_image_tb;
       if (ph == 0) begin
         ring_wr[i].valid                   = 1'b1;
         ring_wr[i].pos                     = POS_W'(current_slot);
-        ring_wr[i].grant_a                 = departing[i][current_slot%SEQS];
-        ring[i][current_slot%RING]         = departing[i][current_slot%SEQS];
+        ring_wr[i].grant_a                 = departing[0][i][current_slot%SEQS];
+        ring_wr[i].grant_b                 = departing[1][i][current_slot%SEQS];
+        ring[i][current_slot%RING][0]      = departing[0][i][current_slot%SEQS];
+        ring[i][current_slot%RING][1]      = departing[1][i][current_slot%SEQS];
         applied_flag[i][current_slot%SEQS] = !chance(missed_rate);
-        departing[i][current_slot%SEQS]    = '0;
+        departing[0][i][current_slot%SEQS] = '0;
+        departing[1][i][current_slot%SEQS] = '0;
       end
 
       // word operations and link down in phase 2
@@ -835,36 +864,38 @@ module voq_image_tb;
           link_up[i]       = 1'b0;
           up_slot[i]       = current_slot + HOLD_SLOTS;
           clear_pending[i] = 1'b1;
-          for (int q = 0; q < SEQS; q++) departing[i][q] = '0;
+          for (int q = 0; q < SEQS; q++) begin
+            departing[0][i][q] = '0;
+            departing[1][i][q] = '0;
+          end
         end
       end
 
-      // accepts held from their iteration to phase 4
-      if (accept_plan[i].valid) begin
-        if (ph == accept_phase[i] || (ph <= 4 && (accept_phase[i] == 7 || ph >= accept_phase[i]))) begin
-          accept[0][i] = accept_plan[i];
+      // Accepts are held from their iteration to the next request sampling, and
+      // the commit falls seven cycles after the sampling.
+      for (int engine = 0; engine < E; engine++) begin
+        automatic int unsigned offset = (ph + SLOT_CYCLES - sample_phase(engine)) % SLOT_CYCLES;
+        automatic lps_grant_t  plan = accept_plan[engine][i];
+        if (offset == 1) accept[engine][i] = '0;
+        if (plan.valid && (offset == 0 || offset >= accept_start[engine][i])) begin
+          accept[engine][i] = plan;
         end
-      end
-      if (ph == 5) begin
-        accept[0][i] = '0;
-      end
-
-      // commits validated against the image after the window
-      if (ph == PH_COMMIT_A) begin
-        commit_plan[i] = '0;
-        // The engine validates against the unit's own bit. Requiring the model bit
-        // as well keeps the model sane after a reported mismatch.
-        if (accept_plan[i].valid && model_nonempty(
-                i, accept_plan[i].out_port, accept_plan[i].tclass
-            ) && nonempty[i][accept_plan[i].out_port][accept_plan[i].tclass]) begin
-          commit_plan[i] = accept_plan[i];
-          tally[COMMITS]++;
-          if (touched[i][voq_of(accept_plan[i].out_port, accept_plan[i].tclass)])
-            tally[COMMIT_TOUCHED]++;
-        end else if (accept_plan[i].valid) begin
-          tally[COMMIT_DROPPED]++;
+        if (offset == COMMIT_OFFSET) begin
+          commit_plan[engine][i] = '0;
+          // The engine validates against the unit's own bit. Requiring the model
+          // bit as well keeps the model sane after a reported mismatch.
+          if (plan.valid && model_nonempty(
+                  i, plan.out_port, plan.tclass
+              ) && nonempty[i][plan.out_port][plan.tclass]) begin
+            commit_plan[engine][i] = plan;
+            tally[COMMITS]++;
+            if (engine == 1 && commit_plan[0][i] == plan) tally[SAME_VOQ_ENGINES]++;
+            if (touched[i][voq_of(plan.out_port, plan.tclass)]) tally[COMMIT_TOUCHED]++;
+          end else if (plan.valid) begin
+            tally[COMMIT_DROPPED]++;
+          end
+          commit[engine][i] = commit_plan[engine][i];
         end
-        commit[0][i] = commit_plan[i];
       end
     end
 
@@ -923,27 +954,35 @@ module voq_image_tb;
       end
     end
 
-    // validation of the previous matching, then its commits
-    if (ph == PH_COMMIT_A) begin
-      check_nonempty("validation");
-      for (int i = 0; i < P; i++) begin
-        if (commit_plan[i].valid) begin
-          model_commit(i, voq_of(commit_plan[i].out_port, commit_plan[i].tclass));
-          if (link_up[i]) begin
-            departing[i][(current_slot+1+delay[i])%SEQS] = commit_plan[i];
+    for (int engine = 0; engine < E; engine++) begin
+      automatic int unsigned offset = (ph + SLOT_CYCLES - sample_phase(engine)) % SLOT_CYCLES;
+
+      // validation of the previous matching, then its commits
+      if (offset == COMMIT_OFFSET) begin
+        check_nonempty(engine == 0 ? "validation A" : "validation B");
+        for (int i = 0; i < P; i++) begin
+          if (commit_plan[engine][i].valid) begin
+            model_commit(i, voq_of(commit_plan[engine][i].out_port, commit_plan[engine][i].tclass));
+            if (link_up[i]) begin
+              departing[engine][i][(current_slot+1+delay[i])%SEQS] = commit_plan[engine][i];
+            end
           end
         end
       end
-    end
 
-    // request sampling, then the window of this slot
-    if (ph == PH_SAMPLE_A) begin
-      check_nonempty("request sampling");
-      check_events();
-      mark_preferred();
-      plan_matching();
-      for (int i = 0; i < P; i++) model_window(i);
-      check_read();
+      // request sampling, then a part of the window
+      if (offset == 0) begin
+        check_nonempty(engine == 0 ? "request sampling A" : "request sampling B");
+        if (engine == 0) check_events();
+        mark_preferred();
+        plan_matching(engine);
+        if (engine == 0) begin
+          for (int i = 0; i < P; i++) model_window(i, 1'b0);
+          check_read();
+        end else if (current_slot > 0) begin
+          for (int i = 0; i < P; i++) model_window(i, 1'b1);
+        end
+      end
     end
 
     for (int i = 0; i < P; i++) begin
@@ -971,9 +1010,13 @@ module voq_image_tb;
         image[i][v]    = 0;
         inflight[i][v] = 0;
       end
-      for (int q = 0; q < RING; q++) ring[i][q] = '0;
+      for (int q = 0; q < RING; q++) begin
+        ring[i][q][0] = '0;
+        ring[i][q][1] = '0;
+      end
       for (int q = 0; q < SEQS; q++) begin
-        departing[i][q]    = '0;
+        departing[0][i][q] = '0;
+        departing[1][i][q] = '0;
         applied_flag[i][q] = 1'b1;
       end
       op_queue[i].delete();
@@ -985,8 +1028,10 @@ module voq_image_tb;
       rtt[i]           = 3 + i % 5;
       delay[i]         = i % 4;
       loss_left[i]     = 0;
-      accept_plan[i]   = '0;
-      commit_plan[i]   = '0;
+      for (int engine = 0; engine < 2; engine++) begin
+        accept_plan[engine][i] = '0;
+        commit_plan[engine][i] = '0;
+      end
     end
     repeat (4) @(posedge clk);
   endtask
