@@ -81,6 +81,58 @@ module voq_image_tb
   );
 
   // ===========================================================================
+  // Run state
+  // ===========================================================================
+
+  int unsigned checks;
+  int unsigned failures;
+  int unsigned current_slot;
+  int unsigned current_phase;
+
+  bit          read_busy;
+  bit          read_landed;
+  int          read_port;
+  int          read_voq;
+  int unsigned read_age;
+  int unsigned read_slot;
+  int unsigned read_phase;
+  int          read_values   [$];
+  int          read_result;
+
+  int          recent_port   [$];
+  int          recent_voq    [$];
+
+  // ===========================================================================
+  // Tallies
+  // ===========================================================================
+
+  typedef enum int {
+    COMMITS,
+    COMMIT_DROPPED,
+    COMMIT_TOUCHED,
+    RES_APPLIED,
+    RES_MISSED,
+    RES_AMBIGUOUS,
+    RES_CAP_HIT,
+    SNAP_INFLIGHT,
+    SNAP_FULL_DEEP,
+    SNAP_LATE,
+    IMAGE_SATURATED,
+    DOUBLE_ARRIVAL,
+    QUEUE_FULL,
+    LINK_DOWNS,
+    CLEAR_QUEUED,
+    CLEAR_INFLIGHT,
+    READS,
+    GRANT_B_EVENTS,
+    SAME_VOQ_ENGINES,
+    TALLIES
+  } tally_e;
+
+  int unsigned     tally        [TALLIES];
+  tally_e          target       [      $];
+
+  // ===========================================================================
   // Random numbers
   // ===========================================================================
 
@@ -291,36 +343,6 @@ module voq_image_tb
   endfunction
 
   // ===========================================================================
-  // Tallies
-  // ===========================================================================
-
-  typedef enum int {
-    COMMITS,
-    COMMIT_DROPPED,
-    COMMIT_TOUCHED,
-    RES_APPLIED,
-    RES_MISSED,
-    RES_AMBIGUOUS,
-    RES_CAP_HIT,
-    SNAP_INFLIGHT,
-    SNAP_FULL_DEEP,
-    SNAP_LATE,
-    IMAGE_SATURATED,
-    DOUBLE_ARRIVAL,
-    QUEUE_FULL,
-    LINK_DOWNS,
-    CLEAR_QUEUED,
-    CLEAR_INFLIGHT,
-    READS,
-    GRANT_B_EVENTS,
-    SAME_VOQ_ENGINES,
-    TALLIES
-  } tally_e;
-
-  int unsigned tally [TALLIES];
-  tally_e      target[      $];
-
-  // ===========================================================================
   // Reference model
   // ===========================================================================
 
@@ -521,11 +543,6 @@ module voq_image_tb
   // Checks
   // ===========================================================================
 
-  int unsigned checks;
-  int unsigned failures;
-  int unsigned current_slot;
-  int unsigned current_phase;
-
   function automatic void mismatch(input string what, input int port, input int voq,
                                    input longint expected, input longint seen);
     failures++;
@@ -585,22 +602,9 @@ module voq_image_tb
   // Image read port
   // ===========================================================================
 
-  bit          read_busy;
-  bit          read_landed;
-  int          read_port;
-  int          read_voq;
-  int unsigned read_age;
-  int unsigned read_slot;
-  int unsigned read_phase;
-  int          read_values [$];
-  int          read_result;
-
   function automatic int packed_count(input int port, input int voq);
     return image[port][voq] * 1024 + inflight[port][voq];
   endfunction
-
-  int recent_port[$];
-  int recent_voq [$];
 
   function automatic void note_change(input int port, input int voq);
     recent_port.push_back(port);
