@@ -395,7 +395,9 @@ reads it *R* + *L* slots after the matching.
 7.1 Entries and operations
 --------------------------
 
-Every input has one bank of 256 entries, one per (output, class). An entry
+Every input has one bank of 256 entries, one per (output, class). In a
+configuration with fewer than 64 ports the entries of outputs at or above *P*
+read as zero. An entry
 holds the image count *I* and the in-flight count *N*, both 9 bits. The
 nonempty bit (*I* >= 1) and the at-least-two bit (*I* >= 2) of every VOQ are
 held in flops. The nonempty bit equals *I* >= 1 at every request sampling
@@ -432,9 +434,11 @@ A good word in LINK_UP produces operations in this order:
 
 The operations enter the input's queue in the slot the word is sampled. In
 every slot the operation window serves up to 6 operations of each input in
-queue order, of which at most 4 are resolutions. In CIOQ2 a resolution counts
-as two operations because a position holds two grants. The queue holds 8
-words. A good word that finds it full is dropped as a range error.
+queue order, of which at most 4 are resolutions of positions. In CIOQ2 a
+position takes two of the 6 operations because it holds two grants, so at
+most 3 positions are resolved per window, and a position that does not fit
+in the operations left before engine B's commit waits for the second half.
+The queue holds 8 words. A good word that finds it full is dropped as a range error.
 
 In the absence of lost words a word produces at most four operations, so all
 of them take effect in the window of the slot in which it was sampled.
