@@ -436,8 +436,8 @@ The operations enter the input's queue in the slot the word is sampled. In
 every slot the operation window serves up to 6 operations of each input in
 queue order, of which at most 4 are resolutions of positions. In CIOQ2 a
 position takes two of the 6 operations because it holds two grants, so at
-most 3 positions are resolved per window, and a position that does not fit
-in the operations left before engine B's commit waits for the second half.
+most 3 positions are resolved per window. The two operations of a position
+count one at a time against the split of the window at engine B's commit.
 The queue holds 8 words. A good word that finds it full is dropped as a range error.
 
 In the absence of lost words a word produces at most four operations, so all
