@@ -40,6 +40,8 @@ OPERATORS = [
 CONTROL = re.compile(r"\b(if|case|state|else)\b|==|!=|&&|\|\|")
 SKIP = re.compile(r"^\s*(//|assert|a_\w+:|assume|cover|`|import|module|endmodule|input|output|"
                   r"parameter|localparam|typedef)")
+# a generate loop bound moved past the array never builds
+GENERATE = re.compile(r"\bgenvar\b")
 
 
 def unit_of(path):
@@ -60,7 +62,7 @@ def candidates():
         for number, text in enumerate(path.read_text().splitlines(), 1):
             if "ifndef SYNTHESIS" in text:
                 in_asserts = True
-            if in_asserts or SKIP.match(text):
+            if in_asserts or SKIP.match(text) or GENERATE.search(text):
                 continue
             code = text.split("//")[0]
             if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
@@ -95,6 +97,8 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="lipsia-mutants-first-draw")
     parser.add_argument("--test", default="light_random_p8")
+    parser.add_argument("--kind", choices=["control", "data"],
+                        help="draw every row of this kind, to refill the rows of one kind")
     args = parser.parse_args()
 
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
@@ -105,8 +109,9 @@ def main():
     data = [row for row in rows if row[3] == "data"]
 
     picked = []
-    per_kind = args.count // 2
-    for pool in (control, data):
+    per_kind = args.count if args.kind else args.count // 2
+    pools = {"control": [control], "data": [data]}.get(args.kind, [control, data])
+    for pool in pools:
         units_seen = {}
         for row in pool:
             if len([p for p in picked if p[3] == row[3]]) >= per_kind:

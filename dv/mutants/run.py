@@ -26,7 +26,8 @@ KNOWN = ROOT / "dv/mutants/known.tsv"
 COPIED = ["Makefile", "rtl", "dv", "sw"]
 # commit whose RTL each draw read, by the first row id of the draw
 DRAWS = [(1, "f63e6de783593566c68d3444cd8022de8e5c9644"),
-         (31, "14b525c95a9d52d4db46624468068ee257c3839b")]
+         (31, "14b525c95a9d52d4db46624468068ee257c3839b"),
+         (41, "249cc1e540c5db432a637eff2fafcb52a3da9a88")]
 
 
 def draw_commit(row):

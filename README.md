@@ -144,5 +144,6 @@ The following items are open. Each line gives the reason.
 | The full IQ64 and CIOQ2 builds and the full grant and accept slice have not been synthesized | ABC did not finish the flat slice in 46 minutes. Five units met timing alone (syn/README.rst). The three named cross-unit paths have not been timed |
 | New lps_credit is large | A generic synthesis gives 256,134 cells and 30 logic levels, mostly the per-slot count of returns over 64 inputs. It has not been timed on ASAP7 |
 | Formal proofs, coverage and layout are not run | Not built yet |
+| The image read port of lps_voq_image returns a random count in the first three cycles after core reset | Found by the unit sequence `reset-read-puffin`, listed in `dv/unit/voq_image/known_failures.txt`. An APB access reaches the port only after the reset synchronizer of lps_csr, so the block's registers should not see it. That is reasoning, not a test |
 | A core reset drops the cells of grants already departed | The crossbar delay line restarts empty, so those cells find no configuration. The specification states it in section 12 |
 | The fake RAM macros have no simulation model of their own | The wrappers map to them under `LPS_ASAP7_MACROS`, which only synthesis uses so far |
