@@ -131,7 +131,7 @@ The verification items are listed in the following table.
 | VOQ image unit testbench with its own model | `dv/unit/voq_image` | In `make test` |
 | Register block and link receiver unit testbenches | `dv/unit/csr` | In `make test` |
 | CRC-16 and RAM wrapper unit tests | `dv/unit/crc`, `dv/unit/ram` | In `make test` |
-| Mutant table of 30 deliberate test bugs on the 8-port builds | `dv/mutants` | In `make test` |
+| Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 19 killed, 2 waived as equivalent, 9 survivors listed in `dv/mutants/known.tsv` |
 
 ## Known issues
 
@@ -143,6 +143,7 @@ The following items are open. Each line gives the reason.
 | CIOQ2 class shares with quanta 1 and 3 measure 1:2.48 | Both engines charge one deficit counter per output and class. The block and the model agree, and the rule for two engines is not settled. Case `class_shares_c8` fails on its target |
 | The full IQ64 and CIOQ2 builds and the full grant and accept slice have not been synthesized | ABC did not finish the flat slice in 46 minutes. Five units met timing alone (syn/README.rst). The three named cross-unit paths have not been timed |
 | New lps_credit is large | A generic synthesis gives 256,134 cells and 30 logic levels, mostly the per-slot count of returns over 64 inputs. It has not been timed on ASAP7 |
+| 9 mutants survive their tests | Listed with the tests tried in `dv/mutants/known.tsv`. Two of them (M21, M38) only write past an array and are equivalent by reading, but no eqy proof has been run. The others show gaps: the image read port, the CSR read-data and ready paths, the CIOQ2 returns of missed grants and audits from ambiguous resolutions, the age check of the newest unresolved position, and one alignment phase |
 | Formal proofs, coverage and layout are not run | Not built yet |
 | The image read port of lps_voq_image returns a random count in the first three cycles after core reset | Found by the unit sequence `reset-read-puffin`, listed in `dv/unit/voq_image/known_failures.txt`. An APB access reaches the port only after the reset synchronizer of lps_csr, so the block's registers should not see it. That is reasoning, not a test |
 | A core reset drops the cells of grants already departed | The crossbar delay line restarts empty, so those cells find no configuration. The specification states it in section 12 |
