@@ -8,9 +8,9 @@ Lipsia-SCH Design Review
 The architecture was reviewed before design work by reviewers who had no part
 in it and who were given only the requirements and the plan. Each finding
 below was shown with a concrete failing case. A second reading of the plan
-against the requirements added the cases of table 2. Later changes to the
-architecture were reviewed the same way, and their cases, together with those
-found by the protocol models (dv/protocol), are listed in table 3. Every row
+against the requirements added the cases of table 2. Cases found later, by a
+reading of the landed RTL, by the protocol models (dv/protocol) and by the
+unit tests, are listed in table 3. Every row
 names the fix taken into the specification (doc/interface.rst) and the test
 or run that covers it. Cases whose names end in ``_p8`` and ``_c8`` run on
 the 8-port IQ64 and CIOQ2 test builds. A row whose test does not exist or
@@ -190,8 +190,7 @@ table.
 4. Later Changes
 ================
 
-The cases found in the review of later changes, by the protocol models and by
-the unit tests are listed in the following table.
+The cases found after the first landing are listed in the following table.
 
 .. list-table:: Later changes
    :header-rows: 1

@@ -82,6 +82,17 @@ not part of the test command.
 | `model` | The Murphi models of the control link and the image pipeline (needs Rumur, `apt-get install rumur`) |
 | `synth` | ASAP7 synthesis through the OpenROAD flow and slow-corner timing (see `syn/README.rst`) |
 
+`.ci/run` installs what is missing (g++, make, Python and ccache from Debian),
+then runs `make -j lint elab` and `make test`. Its run times are listed in the
+following table. Both runs were made at the same time on one 8-core machine,
+each pinned to its own cores. The 2-core run was made one commit before the
+6-core one, on the same RTL, cases and mutant rows.
+
+| Cores | Wall time | CPU time |
+|---|---|---|
+| 2 | 48.7 minutes | 87 minutes |
+| 6 | 30.8 minutes | 94 minutes |
+
 A case that fails and is listed in `dv/tests/known_failures.txt` is printed
 as a known failure and does not fail `make test`. Every such case is also in
 the known-issues table below.
@@ -144,6 +155,7 @@ The following items are open. Each line gives the reason.
 | The full IQ64 and CIOQ2 builds and the full grant and accept slice have not been synthesized | ABC did not finish the flat slice in 46 minutes. Five units met timing alone (syn/README.rst). The three named cross-unit paths have not been timed |
 | New lps_credit is large | A generic synthesis gives 256,134 cells and 30 logic levels, mostly the per-slot count of returns over 64 inputs. It has not been timed on ASAP7 |
 | 9 mutants survive their tests | Listed with the tests tried in `dv/mutants/known.tsv`. Two of them (M21, M38) only write past an array and are equivalent by reading, but no eqy proof has been run. The others show gaps: the image read port, the CSR read-data and ready paths, the CIOQ2 returns of missed grants and audits from ambiguous resolutions, the age check of the newest unresolved position, and one alignment phase |
+| CI takes about 31 minutes on 6 cores, above the ten-minute aim for lint, elab and test | Yosys elaboration of each 64-port build takes about 10 minutes, building the two 64-port testbenches several minutes each, and the mutants about 10 minutes |
 | Formal proofs, coverage and layout are not run | Not built yet |
 | The image read port of lps_voq_image returns a random count in the first three cycles after core reset | Found by the unit sequence `reset-read-puffin`, listed in `dv/unit/voq_image/known_failures.txt`. An APB access reaches the port only after the reset synchronizer of lps_csr, so the block's registers should not see it. That is reasoning, not a test |
 | A core reset drops the cells of grants already departed | The crossbar delay line restarts empty, so those cells find no configuration. The specification states it in section 12 |
