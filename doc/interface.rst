@@ -369,7 +369,8 @@ When a link goes down in slot *s*:
   word built while the port is not in LINK_UP carries no grants. The crossbar
   configuration of a cancelled grant is not cancelled. It is driven in slot
   *m* + *L* + *R* of its matching m without a cell.
-- Departed but unresolved grants are treated as ambiguous (CIOQ2 audit).
+- CIOQ2: the bank is swept for grants still unresolved, and each VOQ found
+  starts an audit of its output and class (section 10.3).
 - Bring-up starts no earlier than 64 slots later, and only positions from the
   new marker on are resolved.
 
@@ -500,7 +501,9 @@ request sampling:
   in an audit.
 
 Every output *o* keeps a deficit counter *D*\ [*o*][*c*] of 4 bits and a
-quantum *Q*\ [*o*][*c*] for each weighted class *c* from 1 to *C* - 1. The pair
+quantum *Q*\ [*o*][*c*] for each weighted class *c* from 1 to *C* - 1. In
+CIOQ2 each engine has its own set of deficit counters, and the requests and
+charges of an engine use only its own set. The quanta are common. The pair
 presents exactly one class:
 
 1. Class 0 when it is eligible.
@@ -557,12 +560,13 @@ For every validated pair:
 - The VOQ is committed (section 7.1).
 - If the pair was accepted in the first iteration and the matching is not
   diagonal, *g*\ [*o*] = (*i* + 1) mod *P* and *a*\ [*i*] = (*o* + 1) mod *P*.
-- For a weighted class, *D*\ [*o*][*c*] is decremented unless it is 0.
+- For a weighted class, *D*\ [*o*][*c*] of the committing engine is
+  decremented unless it is 0.
 
 After the charges, an output at which every weighted class that was eligible
 at the sampling of this matching has *D* = 0 is refilled: *D*\ [*o*][*c*] =
-*Q*\ [*o*][*c*] for every weighted class. An output with no eligible weighted
-class is refilled too. Pointers and deficits are 0 after core reset.
+*Q*\ [*o*][*c*] for every weighted class, in the set of the committing
+engine. An output with no eligible weighted class is refilled too. Pointers and deficits are 0 after core reset.
 
 8.5 Service bound
 -----------------
@@ -607,7 +611,8 @@ CIOQ2 adds engine B between the two halves of the window:
 
 1. As IQ64 step 1.
 2. Sample m\ :sup:`A`\ :sub:`s` after the commits of m\ :sup:`A`\ :sub:`s-1`
-   and m\ :sup:`B`\ :sub:`s-2`. Then add the credit returns of slot
+   and m\ :sup:`B`\ :sub:`s-2`. Then start the audits found by bank sweeps
+   in slot *s* - 1 (section 10.3), and add the credit returns of slot
    *s* - 1 (section 10.2).
 3. First half of the window of slot *s*.
 4. Validate and commit m\ :sup:`B`\ :sub:`s-1` against the image and credits
@@ -664,16 +669,40 @@ the capacity and counts one CREDIT error at the output's port, which never
 happens while credits are conserved. An audit start and an audit end write
 the counter at once (0 and the capacity).
 
+10.3 Audits
+-----------
+
 An audit of (*o*, *c*) masks the class, sets its credit to 0 and takes the
 baseline of ``egress_fc`` from every good word for that class while the
 audit lasts, the word that ends it included, without adding a delta. The
 capacity written at the end therefore already counts every cell freed up to
-that word, and the next word adds only what was freed after it. It starts
-for all classes of an output when the output's link comes up, including the first bring-up after core reset, and for one class
-when a grant of that class to that output resolves as ambiguous or was in
-flight from an input that went down. It ends when the class has been masked
-for at least 2 x 64 + *L* slots and a later word reports the class empty. The
-credit is then set to the capacity.
+that word, and the next word adds only what was freed after it. The audit
+ends when the class has been masked for at least 2 x 64 + *L* slots and a
+later word reports the class empty. The credit is then set to the capacity.
+A start during an audit restarts it.
+
+An audit starts in three cases:
+
+- for every class of an output when the output's link comes up, including
+  the first bring-up after core reset,
+- for one class when a grant of that class to that output resolves as
+  ambiguous,
+- for one class when the bank sweep of an input that went down finds a VOQ
+  of that output and class with *N* > 0.
+
+The sweep reads the cleared bank of an input that goes down in slot *s*, one
+row per cycle, from phase 4 of slot *s* to phase 3 of slot *s* + 16. Row *r*
+holds the VOQs of output *r* div 2 and classes 2 (*r* mod 2) and
+2 (*r* mod 2) + 1. The row read in phase *p* of slot *t* is
+(8 *t* + *p*) mod 128, so row *r* is read in slot *s* + (*j* + 4) div 8 with
+*j* = (*r* - 8 (*s* mod 16) - 4) mod 128. The entries it reads are as left
+by the operation window of slot *s* - 1, without the commit of
+m\ :sup:`A`\ :sub:`s-1`, whose grants are cancelled anyway. An audit found
+in a row read in slot *t* starts in phase 5 of slot *t* + 1, before the credit
+returns of slot *t* are added. *N* > 0 covers every grant that departed and
+was not resolved, and also grants still in the delay line, which are
+cancelled, so the sweep can start an audit that was not needed. The sweep of
+a core reset starts no audit.
 
 11. Errors
 ==========
