@@ -33,6 +33,8 @@ constexpr int kQuietSlots    = 64 + kLatency + 64;
 constexpr int kAuditSlots    = 2 * 64 + kLatency;
 constexpr int kHistory       = 128;                // matchings kept per engine
 constexpr int kVoqs          = 256;                // {output, class} per input
+constexpr int kSweepRows     = 128;                // bank rows, two classes each
+constexpr int kSweepPeriod   = 16;                 // slots per sweep
 constexpr int kCounterMax    = 0xFFFF;
 
 enum LinkState : int {
@@ -255,6 +257,12 @@ struct Model::Impl {
     bool first_iteration;
   };
 
+  struct SweepAudit {
+    int64_t start_slot;
+    int out_port;
+    int tclass;
+  };
+
   // structure
   int ports;
   int classes;
@@ -292,7 +300,7 @@ struct Model::Impl {
   // matching
   std::array<std::vector<int>, 2> grant_ptr;
   std::array<std::vector<int>, 2> accept_ptr;
-  std::vector<std::array<int, 4>> deficit;
+  std::array<std::vector<std::array<int, 4>>, 2> deficit;  // [engine][output][class]
   std::array<std::vector<MatchingRecord>, 2> history;
   Requests pending_b_requests;
   std::vector<Pair> pending_b_pairs;
@@ -307,6 +315,7 @@ struct Model::Impl {
   std::vector<std::array<int, 4>> returns_gathered;  // slot being stepped
   std::vector<std::array<int, 4>> returns_due;       // previous slot
   std::vector<std::array<long, 4>> grant_returns;    // missed and cancelled
+  std::vector<SweepAudit> sweep_audits;
 
   // outputs
   bool tx_active = false;
@@ -334,13 +343,15 @@ struct Model::Impl {
   void window_half(int op_limit);
 
   // matching
-  Requests sample() const;
+  Requests sample(int engine) const;
   std::vector<Pair> iterate(int engine, const Requests& requests) const;
   void commit(int engine, const Requests& requests, const std::vector<Pair>& pairs);
 
   // credits
   bool flow_credit() const { return engines == 2; }
   void start_audit(int out_port, int tclass);
+  void sweep_bank(int in_port);
+  void start_sweep_audits();
   void return_credit(int out_port, int tclass, int amount);
   void add_returns();
   void egress_report(int port, uint64_t word);
@@ -369,7 +380,6 @@ Model::Impl::Impl(const ModelConfig& config)
   window_ops.assign(ports, 0);
   window_res.assign(ports, 0);
   ring.assign(ports, {});
-  deficit.assign(ports, {});
   credit.assign(ports, {});
   audit.assign(ports, {});
   audit_start.assign(ports, {});
@@ -381,6 +391,7 @@ Model::Impl::Impl(const ModelConfig& config)
 
   for (int engine = 0; engine < 2; ++engine) {
     grant_ptr[engine].assign(ports, 0);
+    deficit[engine].assign(ports, {});
     accept_ptr[engine].assign(ports, 0);
     history[engine].resize(kHistory);
     for (MatchingRecord& record : history[engine]) {
@@ -455,24 +466,7 @@ void Model::Impl::go_down(int port, int state, bool forced) {
     if (forced) count(port, EVENT_FORCED_DOWN);
     link.went_down = true;
 
-    if (flow_credit()) {
-      // departed grants not yet resolved, queued or not yet covered
-      for (const QueuedWord& word : queues[port]) {
-        for (int op = word.next_op; op < word.positions * engines; ++op) {
-          int position = (word.res_first + op / engines) & 255;
-          const GrantField& grant = ring[port][position % kRingDepth].grant[op % engines];
-          if (grant.valid) start_audit(grant.out_port, grant.tclass);
-        }
-      }
-      int uncovered = ((seq8(slot) - link.next_position) & 255) + 1;
-      for (int offset = 0; offset < std::min(uncovered, kRingDepth); ++offset) {
-        int position = (link.next_position + offset) & 255;
-        for (int engine = 0; engine < engines; ++engine) {
-          const GrantField& grant = ring[port][position % kRingDepth].grant[engine];
-          if (grant.valid) start_audit(grant.out_port, grant.tclass);
-        }
-      }
-    }
+    if (flow_credit()) sweep_bank(port);
   }
 
   queues[port].clear();
@@ -723,7 +717,7 @@ void Model::Impl::window_half(int op_limit) {
 // Matching
 // =============================================================================
 
-Model::Impl::Requests Model::Impl::sample() const {
+Model::Impl::Requests Model::Impl::sample(int engine) const {
   Requests requests;
   requests.slot = slot;
   int half = ports / 2;
@@ -747,7 +741,7 @@ Model::Impl::Requests Model::Impl::sample() const {
                          ? credit[out][tclass] > 0 && audit[out][tclass] == AUDIT_IDLE
                          : !links[out].xoff;
       if (allowed) class_open[tclass] |= bit(out);
-      if (deficit[out][tclass] > 0) positive[tclass] |= bit(out);
+      if (deficit[engine][out][tclass] > 0) positive[tclass] |= bit(out);
     }
   }
   if (!cfg.enable) open = 0;
@@ -875,19 +869,19 @@ void Model::Impl::commit(int engine, const Requests& requests, const std::vector
       grant_ptr[engine][pair.out_port] = (pair.in_port + 1) % ports;
       accept_ptr[engine][pair.in_port] = (pair.out_port + 1) % ports;
     }
-    if (pair.tclass > 0 && deficit[pair.out_port][pair.tclass] > 0)
-      --deficit[pair.out_port][pair.tclass];
+    int& charged = deficit[engine][pair.out_port][pair.tclass];
+    if (pair.tclass > 0 && charged > 0) --charged;
   }
 
   // deficit refill
+  std::vector<std::array<int, 4>>& own = deficit[engine];
   for (int out = 0; out < ports; ++out) {
     bool spent = true;
     for (int tclass = 1; tclass < classes; ++tclass)
-      if (((requests.weighted_eligible[tclass] >> out) & 1) && deficit[out][tclass] != 0)
+      if (((requests.weighted_eligible[tclass] >> out) & 1) && own[out][tclass] != 0)
         spent = false;
     if (spent)
-      for (int tclass = 1; tclass < classes; ++tclass)
-        deficit[out][tclass] = quantum[out][tclass];
+      for (int tclass = 1; tclass < classes; ++tclass) own[out][tclass] = quantum[out][tclass];
   }
 }
 
@@ -899,6 +893,34 @@ void Model::Impl::start_audit(int out_port, int tclass) {
   audit[out_port][tclass] = AUDIT_MASK;
   audit_start[out_port][tclass] = slot;
   credit[out_port][tclass] = 0;
+}
+
+// The bank is read as the window of the previous slot left it. The commit of
+// m_A of that slot is taken out again, because the link down cancels it.
+void Model::Impl::sweep_bank(int in_port) {
+  GrantField cancelled = record(0, slot - 1, in_port);
+  int phase_offset = 8 * static_cast<int>(slot % kSweepPeriod) + 4;
+
+  for (int out = 0; out < ports; ++out) {
+    for (int tclass = 0; tclass < classes; ++tclass) {
+      int count_n = inflight[size_t(in_port) * kVoqs + voq(out, tclass)];
+      bool recent = cancelled.valid && cancelled.out_port == out && cancelled.tclass == tclass;
+      if (count_n <= (recent ? 1 : 0)) continue;
+
+      int row = 2 * out + (tclass >> 1);
+      int cycle = ((row - phase_offset) % kSweepRows + kSweepRows) % kSweepRows;
+      int64_t read_slot = slot + (cycle + 4) / 8;
+      sweep_audits.push_back({read_slot + 1, out, tclass});
+    }
+  }
+}
+
+void Model::Impl::start_sweep_audits() {
+  auto due = [this](const SweepAudit& found) { return found.start_slot == slot; };
+  for (const SweepAudit& found : sweep_audits)
+    if (due(found)) start_audit(found.out_port, found.tclass);
+  sweep_audits.erase(std::remove_if(sweep_audits.begin(), sweep_audits.end(), due),
+                     sweep_audits.end());
 }
 
 void Model::Impl::return_credit(int out_port, int tclass, int amount) {
@@ -1020,19 +1042,20 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
 
   // matchings and operation window
   if (engines == 1) {
-    Requests requests = sample();
+    Requests requests = sample(0);
     std::vector<Pair> pairs = iterate(0, requests);
     window_start();
     window_half(kWindowOps);
     commit(0, requests, pairs);
   } else {
-    Requests requests = sample();
+    Requests requests = sample(0);
     std::vector<Pair> pairs = iterate(0, requests);
-    add_returns();                              // after engine A has sampled
+    start_sweep_audits();                       // after engine A has sampled
+    add_returns();
     window_start();
     window_half(kHalfWindowOps);
     if (pending_b) commit(1, pending_b_requests, pending_b_pairs);
-    pending_b_requests = sample();
+    pending_b_requests = sample(1);
     pending_b_pairs = iterate(1, pending_b_requests);
     pending_b = true;
     window_half(kWindowOps);
@@ -1100,7 +1123,9 @@ void Model::clear_counter(int port, Event event) { impl_->counters.at(port).at(e
 uint32_t Model::irq_status() const { return impl_->irq; }
 void Model::clear_irq(uint32_t bits) { impl_->irq &= ~bits; }
 
-int Model::deficit(int out_port, int tclass) const { return impl_->deficit.at(out_port).at(tclass); }
+int Model::deficit(int engine, int out_port, int tclass) const {
+  return impl_->deficit.at(engine).at(out_port).at(tclass);
+}
 
 int Model::grant_pointer(int engine, int out_port) const {
   return impl_->grant_ptr.at(engine).at(out_port);

@@ -145,7 +145,7 @@ class Model {
   void clear_irq(uint32_t bits);                // write one to clear
 
   // Scheduler state
-  int deficit(int out_port, int tclass) const;
+  int deficit(int engine, int out_port, int tclass) const;
   int grant_pointer(int engine, int out_port) const;
   int accept_pointer(int engine, int in_port) const;
   int queue_words(int in_port) const;           // operation queue occupancy

@@ -567,7 +567,7 @@ void test_resolution() {
   card1.arrive(2, 1);
   card3.arrive(2, 1);
   card0.arrive(2, 2);
-  check(model.grant_pointer(0, 2) == 1 && model.deficit(2, 1) == 1 && model.deficit(2, 2) == 1,
+  check(model.grant_pointer(0, 2) == 1 && model.deficit(0, 2, 1) == 1 && model.deficit(0, 2, 2) == 1,
         "output 2 pointer at input 1, deficits full");
   bench.run_until(703);
   const auto& spend = bench.commit_log[701];
@@ -576,7 +576,7 @@ void test_resolution() {
         "pointer picks input 1 while both classes have deficit");
   check(reduced.size() == 1 && reduced[0].in_port == 0 && reduced[0].tclass == 2,
         "reduced matrix prefers the class with deficit");
-  check(model.deficit(2, 1) == 1 && model.deficit(2, 2) == 1, "deficits refilled once spent");
+  check(model.deficit(0, 2, 1) == 1 && model.deficit(0, 2, 2) == 1, "deficits refilled once spent");
   check(card0.phantoms == 0 && card1.phantoms == 0 && card3.phantoms == 0, "no phantom grants");
 }
 
@@ -764,7 +764,9 @@ void test_credit() {
 
 // Input 0 at RTT 8 holds its grants 56 slots in the delay line. A forced
 // down in slot 305 cancels the grant of m_301 in slot 358, where its word
-// would have been built, and its credit comes back in the next slot.
+// would have been built. The sweep reads row 3, output 1 classes 2 and 3, in
+// phase 3 of slot 320 and finds N = 1, so the audit starts in slot 321 and
+// the cancelled credit is discarded.
 void test_credit_cancel() {
   ModelConfig cfg = config(64, 2);
   cfg.credit_cap = 3;
@@ -784,18 +786,158 @@ void test_credit_cancel() {
   cfg.force_down[0] = true;
   model.set_config(cfg);
   bench.step();
-  check(model.link_state(0) == kDown && model.credit(1, 3) == 2 && model.grant_returns(1, 3) == 0,
-        "record stays in the delay line after the down");
-  bench.run_until(358);
-  check(model.credit(1, 3) == 2 && model.grant_returns(1, 3) == 0,
-        "record not cancelled before the slot of its word");
+  check(model.link_state(0) == kDown && model.credit(1, 3) == 2 && model.audit(1, 3) == 0,
+        "no audit in the slot of the down");
+
+  // sweep audit
+  bench.run_until(321);
+  check(model.audit(1, 3) == 0 && model.credit(1, 3) == 2, "row 3 not yet acted on in slot 320");
   bench.step();
-  check(model.credit(1, 3) == 2 && model.credit_returns(1, 3) == 1 &&
-            model.grant_returns(1, 3) == 1,
+  check(model.audit(1, 3) == 1 && model.credit(1, 3) == 0,
+        "delay-line grant found by the sweep starts an audit in slot 321");
+
+  // cancel during the audit
+  bench.run_until(358);
+  check(model.grant_returns(1, 3) == 0, "record not cancelled before the slot of its word");
+  bench.step();
+  check(model.credit_returns(1, 3) == 1 && model.grant_returns(1, 3) == 1,
         "cancelled record gathered in the slot of its word");
   bench.step();
-  check(model.credit(1, 3) == 3 && model.audit(1, 3) == 0 && model.counter(1, EVENT_CREDIT) == 0,
-        "cancelled record returns its credit without an audit");
+  check(model.credit(1, 3) == 0 && model.counter(1, EVENT_CREDIT) == 0,
+        "cancelled credit discarded during the audit");
+
+  // class 3 reported in slot 451, 130 slots after the start
+  bench.run_until(451);
+  check(model.audit(1, 3) != 0, "class masked through slot 450");
+  bench.step();
+  check(model.audit(1, 3) == 0 && model.credit(1, 3) == 3, "audit ends at the capacity");
+}
+
+// Input 0 gets five cells while it is disabled, four of class 1 and one of
+// class 2 for output 1, where the quanta are 2 and 1. Every deficit is full
+// when it is enabled for m_310. Each engine spends its own class 1 deficit
+// twice, so m_B_311 still presents class 1 although both engines together
+// have charged it four times. With one shared set it would present class 2.
+void test_engine_deficits() {
+  ModelConfig cfg = config(64, 2);
+  cfg.quantum.assign(64, {0, 1, 1, 1});
+  cfg.quantum[1] = {0, 2, 1, 1};
+  Bench bench(cfg);
+  LineCard& card0 = bench.attach(0, 64);
+  LineCard& card1 = bench.attach(1, 64);
+  card0.egress_empty = true;
+  card1.egress_empty = true;
+  Model& model = bench.model;
+
+  bench.run_until(290);
+  cfg.port_enable.assign(64, true);
+  cfg.port_enable[0] = false;
+  model.set_config(cfg);
+  bench.run_until(300);
+  for (int cell = 0; cell < 4; ++cell) card0.arrive(1, 1);
+  card0.arrive(1, 2);
+  bench.run_until(310);
+  check(model.image(0, 1, 1) == 4 && model.image(0, 1, 2) == 1 && bench.commit_log[309].empty(),
+        "cells held while input 0 is disabled");
+  check(model.deficit(0, 1, 1) == 2 && model.deficit(1, 1, 1) == 2 && model.deficit(0, 1, 2) == 1 &&
+            model.deficit(1, 1, 2) == 1,
+        "both sets refilled while no class is eligible");
+
+  cfg.port_enable[0] = true;
+  model.set_config(cfg);
+  bench.run_until(314);
+
+  auto granted = [&](int64_t slot, int engine, int tclass) {
+    for (const Model::Grant& grant : bench.commit_log[slot])
+      if (grant.engine == engine) return grant.in_port == 0 && grant.tclass == tclass;
+    return false;
+  };
+  check(granted(310, 0, 1) && bench.commit_log[310].size() == 1, "m_A_310 takes class 1");
+  check(granted(311, 1, 1) && granted(311, 0, 1), "m_B_310 and m_A_311 take class 1");
+  check(granted(312, 1, 1), "m_B_311 presents class 1 on its own deficit");
+  check(granted(312, 0, 2), "m_A_312 turns to class 2 with its class 1 deficit spent");
+  check(bench.commit_log[313].empty(), "m_B_312 finds class 2 taken");
+  check(model.deficit(0, 1, 1) == 2 && model.deficit(0, 1, 2) == 1,
+        "engine A set refilled after m_A_312 spends class 2");
+  check(model.deficit(1, 1, 1) == 0 && model.deficit(1, 1, 2) == 1,
+        "engine B set left at its own charges");
+}
+
+// Input 0 is forced down in slot 340 with three grants in its bank:
+// - (1, 0) of m_301, whose grant word of slot 303 was lost, row 2 read in
+//   phase 2 of slot 352,
+// - (19, 1) of m_321, departed in slot 323, row 38 read in phase 6 of
+//   slot 340,
+// - (5, 0) of m_A_339, committed in the slot before the down and cancelled.
+// Input 2 is forced down in slot 354 with a departed grant to (1, 0), and its
+// sweep reads row 2 again in slot 368, which restarts the audit.
+void test_sweep() {
+  ModelConfig cfg = config(64, 2);
+  Bench bench(cfg);
+  LineCard& card0 = bench.attach(0, 64);
+  LineCard& card2 = bench.attach(2, 64);
+  LineCard& card1 = bench.attach(1, 64);
+  card1.egress_empty = true;
+  bench.attach(5, 64).egress_empty = true;
+  bench.attach(19, 64).egress_empty = true;
+  Model& model = bench.model;
+
+  // grants in flight
+  bench.run_until(300);
+  card0.arrive(1, 0);
+  bench.corrupt_grant.insert({0, 303});
+  bench.run_until(320);
+  card0.arrive(19, 1);
+  card2.arrive(1, 0);
+  bench.run_until(338);
+  card0.arrive(5, 0);
+  bench.run_until(340);
+  check(model.inflight(0, 1, 0) == 1 && model.inflight(0, 19, 1) == 1 &&
+            model.inflight(0, 5, 0) == 1 && model.inflight(2, 1, 0) == 1,
+        "sweep: four grants in flight");
+  check(model.credit(1, 0) == 126 && model.credit(19, 1) == 127 && model.credit(5, 0) == 127,
+        "sweep: credits consumed");
+
+  cfg.force_down.assign(64, false);
+  cfg.force_down[0] = true;
+  model.set_config(cfg);
+  bench.step();
+  check(model.link_state(0) == kDown && model.audit(19, 1) == 0, "sweep: no audit in slot 340");
+
+  // row 38 read in slot 340
+  bench.step();
+  check(model.audit(19, 1) == 1 && model.credit(19, 1) == 0, "sweep: row 38 acted on in slot 341");
+  check(model.audit(5, 0) == 0 && model.credit(5, 0) == 128,
+        "sweep: commit of m_A_339 not seen, its credit comes back by the cancel");
+
+  // row 2 read in slot 352, with a return above the capacity reported in it
+  bench.run_until(352);
+  check(model.audit(1, 0) == 0 && model.credit(1, 0) == 126, "sweep: row 2 not yet acted on");
+  card1.freed[0] = 3;
+  bench.step();
+  check(model.credit_returns(1, 0) == 3 && model.audit(1, 0) == 0,
+        "sweep: egress return of slot 352 gathered");
+  bench.step();
+  check(model.audit(1, 0) == 1 && model.credit(1, 0) == 0 && model.counter(1, EVENT_CREDIT) == 0,
+        "sweep: audit started in slot 353 before the returns are added");
+
+  // second sweep, input 2 down in slot 354
+  cfg.force_down[2] = true;
+  model.set_config(cfg);
+  bench.run_until(369);
+  check(model.link_state(2) == kDown && model.audit(1, 0) == 1, "sweep: second input down");
+  bench.step();
+  check(model.audit(1, 0) == 1 && model.credit(1, 0) == 0, "sweep: row 2 read again in slot 368 restarts the audit");
+  check(model.audit(5, 0) == 0, "sweep: output 5 never audited");
+
+  // without the restart the class 0 word of slot 484 would end the audit
+  bench.run_until(499);
+  check(model.audit(1, 0) == 1, "sweep: restarted audit masked through slot 498");
+  bench.run_until(500);
+  check(model.audit(1, 0) == 2, "sweep: restarted audit waits for a class 0 word");
+  bench.step();
+  check(model.audit(1, 0) == 0 && model.credit(1, 0) == 128, "sweep: credit restored at slot 500");
+  check(model.audit(19, 1) == 0 && model.credit(19, 1) == 128, "sweep: output 19 credit restored");
 }
 
 // =============================================================================
@@ -925,6 +1067,8 @@ int main() {
   test_cioq2();
   test_credit();
   test_credit_cancel();
+  test_engine_deficits();
+  test_sweep();
   test_loaded();
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
