@@ -125,6 +125,8 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
   last_commit_.assign(kPorts, -1);
   downs_.assign(kPorts, 0);
   downs_after_commit_.assign(kPorts, 0);
+  down_slots_.assign(kPorts, {});
+  lost_grant_slots_.assign(kPorts, {});
   for (const TargetSpec& target : spec.targets)
     if (target.kind == TargetSpec::kImage) image_settle_ = target.within;
 
@@ -616,6 +618,12 @@ void Bench::slot_work() {
     const LinkWord sent{((tx_valid_ >> p) & 1) != 0, tx_word_[p], epoch_};
     const LinkWord received = grant_links_[p].transfer(sent, tslot);
     GrantDelivery delivery{received.valid, received.word, received.epoch};
+
+    // grant word with grants lost on the link
+    const LinkWord& clean = grant_links_[p].last_sent();
+    const bool with_grants = clean.valid && ((clean.word >> 54) & 1 || (clean.word >> 45) & 1);
+    if (with_grants && (received.valid != clean.valid || received.word != clean.word))
+      lost_grant_slots_[p].push_back(dut_slot_ - grant_delay_[p]);
 
     std::vector<Cell> dispatched;
     const uint64_t word = cards_[p].step(delivery, egress_[p].report(), dispatched);
@@ -1217,6 +1225,7 @@ void Bench::track_commits() {
     const bool up = model_->link_state(p) == LPS_LINK_UP;
     if (was_up_[p] && !up) {
       ++downs_[p];
+      down_slots_[p].push_back(dut_slot_);
       if (last_commit_[p] == dut_slot_ - 1) ++downs_after_commit_[p];
     }
     was_up_[p] = up;
@@ -1573,6 +1582,26 @@ void Bench::report_targets() {
         figure("port " + std::to_string(target.port), text);
         if (downs_after_commit_[target.port] == 0) fail("target", "link down " + std::string(text));
         break;
+      case TargetSpec::kStranded: {
+        // The status of grant word q reaches the block in slot q + r at the
+        // earliest, so a down in slots q to q + r - 1 leaves it unreported.
+        const long rtt = grant_delay_[target.port] + ingress_delay_[target.port];
+        long stranded = 0;
+        for (const long departed : lost_grant_slots_[target.port])
+          for (const long down : down_slots_[target.port])
+            if (down >= departed && down < departed + rtt) {
+              ++stranded;
+              break;
+            }
+        std::snprintf(text, sizeof text, "%zu lost grant words, %ld unreported at a link down, at least %ld",
+                      lost_grant_slots_[target.port].size(), stranded, target.within);
+        std::string downs;
+        for (const long down : down_slots_[target.port]) downs += " " + std::to_string(down);
+        figure("port " + std::to_string(target.port) + " grants", text);
+        if (!downs.empty()) figure("port " + std::to_string(target.port) + " down in slots", downs.substr(1));
+        if (stranded < target.within) fail("target", "stranded grants " + std::string(text));
+        break;
+      }
       case TargetSpec::kCounted: {
         if (stop_) break;
         const uint32_t value = reg_read(LPS_PORT_REG(target.port, static_cast<uint32_t>(target.out_port)));

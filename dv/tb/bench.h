@@ -281,6 +281,8 @@ class Bench {
   std::vector<long> last_commit_;
   std::vector<long> downs_;
   std::vector<long> downs_after_commit_;
+  std::vector<std::vector<long>> down_slots_;         // [port] slots leaving LINK_UP
+  std::vector<std::vector<long>> lost_grant_slots_;   // [port] departures of lost words with grants
 
   // verdict
   std::vector<std::string> checks_failed_;

@@ -241,6 +241,10 @@ void parse_target(LineReader& line, CaseSpec& spec) {
     target.kind = TargetSpec::kPeak;
     target.out_port = line.port();
     target.within = line.integer();
+  } else if (kind == "stranded") {
+    target.kind = TargetSpec::kStranded;
+    target.port = line.port();
+    target.within = line.integer();
   } else if (kind == "nulls") {
     target.kind = TargetSpec::kNulls;
     target.within = line.integer();

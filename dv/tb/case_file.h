@@ -80,7 +80,8 @@ struct TargetSpec {
     kDownGrant,
     kCounted,
     kSnapInFlight,
-    kPeak
+    kPeak,
+    kStranded
   } kind = kThroughput;
   double value = 0.0;
   double tolerance = 0.0;

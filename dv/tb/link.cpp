@@ -17,6 +17,7 @@ void Link::plant_stale_seq(long slots_ahead, int seq) {
 LinkWord Link::transfer(const LinkWord& sent, long traffic_slot) {
   LinkWord out = line_.transfer(sent);
   const LinkWord clean = out;
+  last_sent_ = clean;
 
   // faults at the receiving end
   bool faulty = false;

@@ -65,6 +65,9 @@ class Link {
 
   long faults_applied() const { return faults_applied_; }
 
+  // Word of the last transfer as it was sent, before any fault
+  const LinkWord& last_sent() const { return last_sent_; }
+
   // Traffic slots of the words lost by seq, in order
   const std::vector<long>& seq_loss_slots() const { return seq_loss_slots_; }
 
@@ -77,6 +80,7 @@ class Link {
   long planted_in_ = -1;
   int planted_seq_ = 0;
   long faults_applied_ = 0;
+  LinkWord last_sent_;
   std::vector<long> seq_loss_slots_;
 };
 
