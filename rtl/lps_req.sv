@@ -33,9 +33,12 @@ module lps_req
   localparam int unsigned CLASS_SEL_W = $clog2(C);
   localparam int unsigned PAIRS = P * P;
   localparam int unsigned PAIR_W = $clog2(PAIRS);
+  localparam int unsigned ENGINE_SEL_W = (E > 1) ? $clog2(E) : 1;
 
   typedef logic [PAIRS*C-1:0] voq_bits_t;
   typedef logic [PAIRS-1:0] matrix_t;
+  typedef logic [ENGINE_SEL_W-1:0] engine_sel_t;
+  typedef logic [P-1:0][C-1:1][DEFICIT_W-1:0] deficit_set_t;  // [output][class]
 
   function automatic logic [PHASE_W-1:0] sample_phase(int unsigned engine);
     return (engine == 0) ? PH_SAMPLE_A : PH_SAMPLE_B;
@@ -43,6 +46,16 @@ module lps_req
 
   function automatic logic [PHASE_W-1:0] commit_phase(int unsigned engine);
     return (engine == 0) ? PH_COMMIT_A : PH_COMMIT_B;
+  endfunction
+
+  // deficit set used by the sampling or committing engine of a phase
+  function automatic engine_sel_t engine_in_view(input logic [PHASE_W-1:0] at_phase);
+    for (int unsigned engine = 1; engine < E; engine++) begin
+      if (at_phase == sample_phase(engine) || at_phase == commit_phase(engine)) begin
+        return engine_sel_t'(engine);
+      end
+    end
+    return '0;
   endfunction
 
   // Rows are ORed as trees, because a chain of 64 ORs stays a chain in
@@ -169,10 +182,26 @@ module lps_req
   // Port and deficit flags
   // ===========================================================================
 
-  logic [P-1:0]                       port_ok;
-  logic [C-1:0][P-1:0]                output_ok;  // [class][output]
-  logic [C-1:1][P-1:0]                deficit_plane;  // [class][output], D > 0
-  logic [P-1:0][C-1:1][DEFICIT_W-1:0] deficit;
+  logic         [P-1:0]        port_ok;
+  logic         [C-1:0][P-1:0] output_ok;  // [class][output]
+  logic         [C-1:1][P-1:0] deficit_plane;  // [class][output], D > 0
+  deficit_set_t [E-1:0]        deficit;
+  deficit_set_t                deficit_view;
+
+  // Every engine samples and commits against its own set, and the two sample
+  // and commit phases of one engine are adjacent. One register picks the set
+  // for both, so the request and charge logic exist once.
+  engine_sel_t                 view;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      view <= engine_in_view(PHASE_W'(0));
+    end else begin
+      view <= engine_in_view(phase + PHASE_W'(1));
+    end
+  end
+
+  assign deficit_view = deficit[view];
 
   always_comb begin
     for (int o = 0; o < P; o++) begin
@@ -181,7 +210,7 @@ module lps_req
         output_ok[c][o] = class_ok[o][c] && port_ok[o];
       end
       for (int c = 1; c < C; c++) begin
-        deficit_plane[c][o] = deficit[o][c] != '0;
+        deficit_plane[c][o] = deficit_view[o][c] != '0;
       end
     end
   end
@@ -293,7 +322,6 @@ module lps_req
   // ===========================================================================
 
   logic       [E-1:0]                       commit_window;
-  logic                                     commit_now;
   logic       [C-1:1][P-1:0]                seen_now;
   lps_grant_t [P-1:0]                       committed;
   logic       [P-1:0][C-1:0]                charge;  // [output][class]
@@ -302,16 +330,12 @@ module lps_req
   logic       [P-1:0][C-1:1][DEFICIT_W-1:0] deficit_next;
 
   always_comb begin
-    commit_now = 1'b0;
-    seen_now   = '0;
     for (int e = 0; e < E; e++) begin
       commit_window[e] = phase == commit_phase(e);
-      if (commit_window[e] && armed[e]) begin
-        commit_now = 1'b1;
-        seen_now   = weighted_seen[e];
-      end
     end
   end
+
+  assign seen_now = weighted_seen[view];
 
   // The engines commit in different phases, so their records are merged per
   // input before the decode. A matching is one-to-one, so every output takes
@@ -333,8 +357,8 @@ module lps_req
     for (int o = 0; o < P; o++) begin
       refill[o] = 1'b1;
       for (int c = 1; c < C; c++) begin
-        charged[o][c] = (charge[o][c] && deficit_plane[c][o]) ? deficit[o][c] - 1'b1
-                                                               : deficit[o][c];
+        charged[o][c] = (charge[o][c] && deficit_plane[c][o]) ? deficit_view[o][c] - 1'b1
+                                                               : deficit_view[o][c];
         if (seen_now[c][o] && charged[o][c] != '0) refill[o] = 1'b0;
       end
       for (int c = 1; c < C; c++) begin
@@ -343,11 +367,13 @@ module lps_req
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      deficit <= '0;
-    end else if (commit_now) begin
-      deficit <= deficit_next;
+  for (genvar e = 0; e < E; e++) begin : g_deficit
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        deficit[e] <= '0;
+      end else if (commit_window[e] && armed[e]) begin
+        deficit[e] <= deficit_next;
+      end
     end
   end
 
@@ -362,6 +388,8 @@ module lps_req
   logic [P-1:0][P-1:0] bad_class;
   logic [P-1:0][P-1:0] weighted_class;
   logic [E-1:0]        commit_any;
+  logic [E-1:0]        sample_window;
+  logic [E-1:0]        own_view;
 
   always_comb begin
     logic [P-1:0] presented;
@@ -382,7 +410,9 @@ module lps_req
     end
 
     for (int e = 0; e < E; e++) begin
-      commit_any[e] = 1'b0;
+      sample_window[e] = phase == sample_phase(e);
+      own_view[e]      = view == engine_sel_t'(e);
+      commit_any[e]    = 1'b0;
       for (int i = 0; i < P; i++) begin
         commit_any[e] |= commit[e][i].valid;
       end
@@ -404,6 +434,16 @@ module lps_req
   for (genvar e = 0; e < E; e++) begin : g_commit_check
     a_commit_in_phase :
     assert property (@(posedge clk) disable iff (!rst_n) commit_any[e] |-> commit_window[e]);
+
+    // deficit sets
+    a_own_set_at_sample :
+    assert property (@(posedge clk) disable iff (!rst_n) sample_window[e] |-> own_view[e]);
+
+    a_own_set_at_commit :
+    assert property (@(posedge clk) disable iff (!rst_n) commit_window[e] |-> own_view[e]);
+
+    a_other_set_held :
+    assert property (@(posedge clk) disable iff (!rst_n) !own_view[e] |=> $stable(deficit[e]));
   end
 `endif
 
