@@ -754,9 +754,12 @@ void Bench::step_model() {
       }
 
     // committed matching of this slot
-    const long window_slot = traffic_slot_of(dut_slot_);
-    const bool in_window = spec_.window > 0 && window_slot >= spec_.warmup &&
-                           window_slot < spec_.warmup + spec_.window;
+    // Engine B commits the matching of the slot before, and the block's
+    // grants are counted by matching.
+    const auto in_window = [this](long matching) {
+      const long window_slot = traffic_slot_of(matching);
+      return spec_.window > 0 && window_slot >= spec_.warmup && window_slot < spec_.warmup + spec_.window;
+    };
     std::vector<uint16_t>* image = image_ring_.empty() ? nullptr : &image_ring_[dut_slot_ % kRing];
     if (image)
       for (int i = 0; i < kPorts; ++i)
@@ -765,7 +768,8 @@ void Bench::step_model() {
             (*image)[voq_index(i, o, c)] = static_cast<uint16_t>(model_->image(i, o, c));
     for (const lps::Model::Grant& grant : model_->last_commits()) {
       if (image) ++(*image)[voq_index(grant.in_port, grant.out_port, grant.tclass)];
-      if (in_window) ++stats_.share_model[grant.out_port][grant.tclass];
+      if (in_window(grant.engine == 1 ? dut_slot_ - 1 : dut_slot_))
+        ++stats_.share_model[grant.out_port][grant.tclass];
     }
   } catch (const std::exception& error) {
     fail("compare", std::string("reference model stopped: ") + error.what());
