@@ -4,6 +4,7 @@
 
 module lps_credit
   import lps_pkg::*;
+  import lps_voq_pkg::*;
 #(
     parameter lps_cfg_t CFG = LPS_CFG_IQ64,
     localparam int unsigned P = CFG.ports,
@@ -19,6 +20,7 @@ module lps_credit
     input  lps_xbar_t       [      E-1:0][P-1:0]               commit_xbar,
     input  lps_res_evt_t    [      P-1:0]                      res_evt,
     input  lps_grant_t      [      E-1:0][P-1:0]               cancelled,
+    input  lps_sweep_t                                         sweep,
     output logic            [      P-1:0][C-1:0]               class_ok,
     output logic            [      E-1:0][P-1:0][       C-1:0] credit_ok,
     output logic            [      P-1:0][C-1:0][CREDIT_W-1:0] credit,
@@ -70,7 +72,7 @@ module lps_credit
 
     logic unused_inputs;
     assign unused_inputs = ^{clk, rst_n, phase, link, global_cfg, commit, commit_xbar, res_evt,
-                             cancelled};
+                             cancelled, sweep};
 
   end else begin : g_credit
 
@@ -265,6 +267,52 @@ module lps_credit
     end
 
     // =========================================================================
+    // Bank sweep audits
+    // =========================================================================
+
+    localparam int unsigned SWEEP_GROUPS = 1 << SWEEP_GROUP_W;
+
+    typedef logic [SWEEP_OUTPUTS-1:0][(1 << CLASS_W)-1:0] sweep_slot_t;
+
+    logic        [ SLOT_CYCLES-1:0][  1:0] sweep_gather;
+    logic        [ SLOT_CYCLES-1:0][  1:0] gather_next;
+    logic                                  gather_last;
+    sweep_slot_t                           sweep_slot;
+    logic        [SWEEP_GROUPS-1:0]        sweep_group;
+    logic        [           P-1:0][C-1:0] sweep_hit;
+
+    // The rows read in one slot cover four outputs of all classes. Their found
+    // bits are complete in phase 2 of the next slot and start audits at its add.
+    always_comb begin
+      gather_next                         = sweep_gather;
+      gather_next[sweep.row[PHASE_W-1:0]] = sweep.found;
+      gather_last                         = sweep.row[PHASE_W-1:0] == PHASE_W'(SLOT_CYCLES - 1);
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sweep_gather <= '0;
+        sweep_slot   <= '0;
+        sweep_group  <= '0;
+      end else begin
+        sweep_gather <= gather_next;
+        if (gather_last) begin
+          sweep_slot  <= sweep_slot_t'(gather_next);
+          sweep_group <= SWEEP_GROUPS'(1) << sweep.row[ROW_W-1:PHASE_W];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int o = 0; o < P; o++) begin
+        for (int c = 0; c < C; c++) begin
+          sweep_hit[o][c] = add_slot && sweep_group[o/SWEEP_OUTPUTS]
+                         && sweep_slot[o%SWEEP_OUTPUTS][c];
+        end
+      end
+    end
+
+    // =========================================================================
     // Audit and commit decode
     // =========================================================================
 
@@ -323,7 +371,7 @@ module lps_credit
     always_comb begin
       for (int o = 0; o < P; o++) begin
         for (int c = 0; c < C; c++) begin
-          audit_start[o][c] = came_up[o] || ambiguous_hit[o][c];
+          audit_start[o][c] = came_up[o] || ambiguous_hit[o][c] || sweep_hit[o][c];
           mask_done[o][c] = audit_state[o][c] == AUDIT_EMPTY
                          || (audit_state[o][c] == AUDIT_MASK
                              && audit_timer[o][c] == TIMER_W'(MASK_SLOTS - 1));
@@ -516,6 +564,17 @@ module lps_credit
 
     a_audit_timer_range :
     assert property (@(posedge clk) disable iff (!rst_n) timer_over == '0);
+
+    a_sweep_rows_aligned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sweep.row[PHASE_W-1:0] + PHASE_W'(3) == phase);
+
+    a_sweep_found_output :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sweep.found != '0 |-> {1'b0, sweep.row[ROW_W-1:1]} < (PORT_W + 1)'(P));
+
+    a_sweep_start_at_add :
+    assert property (@(posedge clk) disable iff (!rst_n) g_credit.sweep_hit != '0 |-> phase == PH_ADD);
   end
 `endif
 

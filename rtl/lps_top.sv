@@ -4,6 +4,7 @@
 
 module lps_top
   import lps_pkg::*;
+  import lps_voq_pkg::lps_sweep_t;
 #(
     parameter lps_cfg_t CFG = LPS_CFG_IQ64,
     localparam int unsigned P = CFG.ports,
@@ -74,6 +75,7 @@ module lps_top
 
   logic             [    P-1:0][P-1:0][       C-1:0] nonempty;
   lps_res_evt_t     [    P-1:0]                      res_evt;
+  lps_sweep_t                                        sweep;
   lps_ring_wr_t     [    P-1:0]                      ring_wr;
   lps_img_rd_req_t                                   img_rd_req;
   lps_img_rd_rsp_t                                   img_rd_rsp;
@@ -153,6 +155,7 @@ module lps_top
       .commit    (commit),
       .nonempty  (nonempty),
       .res_evt   (res_evt),
+      .sweep     (sweep),
       .img_rd_req(img_rd_req),
       .img_rd_rsp(img_rd_rsp)
   );
@@ -173,6 +176,7 @@ module lps_top
       .commit_xbar(commit_xbar),
       .res_evt    (res_evt),
       .cancelled  (cancelled),
+      .sweep      (sweep),
       .class_ok   (class_ok),
       .credit_ok  (credit_ok),
       .credit     (credit),

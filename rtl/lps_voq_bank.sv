@@ -19,6 +19,8 @@ module lps_voq_bank
     input  lps_grant_t     [      E-1:0]        accept,
     input  lps_grant_t     [      E-1:0]        commit,
     input  logic                                link_down,
+    input  logic           [  ROW_W-1:0]        sweep_row,
+    output logic           [        1:0]        sweep_found,
     input  logic                                image_read,
     input  logic           [  VOQ_W-1:0]        image_voq,
     output logic                                image_taken,
@@ -34,6 +36,8 @@ module lps_voq_bank
   localparam logic [SLOT_CYCLES-1:0] WINDOW_READS = window_read_phases(E);
   localparam logic [SLOT_CYCLES-1:0] COMMIT_READS = commit_read_phases(E);
   localparam int unsigned MAP_W = P * C;
+  localparam logic SWEEP_READS = E > 1;
+  localparam logic [PHASE_W-1:0] PH_SWEEP_LAST = PH_BANK_CLEAR - 1'b1;
 
   typedef logic [P-1:0][C-1:0] voq_map_t;
 
@@ -149,6 +153,7 @@ module lps_voq_bank
 
   logic                     commit_read;
   logic                     window_read;
+  logic                     sweep_read;
   logic                     read_valid;
   logic                     read_writes;
   lps_bank_op_e             read_op;
@@ -163,12 +168,16 @@ module lps_voq_bank
   assign window_read = op_valid;
   assign image_taken = image_read && !commit_read && !window_read;
 
+  // A sweep owns the read port. An image read taken meanwhile is answered with
+  // zero and never reaches the RAM.
   always_comb begin
-    read_valid  = 1'b1;
+    read_valid  = !sweep_read;
     read_writes = 1'b0;
     read_op     = BANK_READ;
     read_voq    = image_voq;
-    if (commit_read) begin
+    if (sweep_read) begin
+      read_voq = {sweep_row, 1'b0};
+    end else if (commit_read) begin
       read_voq = pending_voq;
     end else if (window_read) begin
       read_writes = 1'b1;
@@ -192,7 +201,7 @@ module lps_voq_bank
       .data_t(lps_voq_row_t)
   ) u_bank_ram (
       .clk  (clk),
-      .re   (read_valid),
+      .re   (read_valid || (sweep_read && SWEEP_READS)),
       .raddr(read_row),
       .rdata(read_data),
       .we   (write_en),
@@ -219,8 +228,9 @@ module lps_voq_bank
   lps_voq_entry_t               entry_next;
   lps_voq_row_t                 row_next;
 
-  logic                         sweeping;
-  logic           [  ROW_W-1:0] sweep_row;
+  logic                         modify_sweep;
+  logic                         modify_random;
+  logic                         rows_random;
 
   // A read of the row written in the same cycle returns the old data, so the
   // written row is kept and used instead.
@@ -232,6 +242,8 @@ module lps_voq_bank
       modify_voq     <= '0;
       modify_snap    <= '0;
       modify_forward <= 1'b0;
+      modify_sweep   <= 1'b0;
+      modify_random  <= 1'b0;
     end else begin
       modify_valid   <= read_valid;
       modify_writes  <= read_valid && read_writes;
@@ -239,6 +251,8 @@ module lps_voq_bank
       modify_voq     <= read_voq;
       modify_snap    <= word_op.snap_count;
       modify_forward <= read_valid && write_en && write_row == read_row;
+      modify_sweep   <= sweep_read;
+      modify_random  <= rows_random;
     end
   end
 
@@ -258,41 +272,62 @@ module lps_voq_bank
     row_next[modify_voq[0]] = entry_next;
   end
 
-  assign write_en = (modify_valid && (modify_writes || merge)) || sweeping;
-  assign write_row = sweeping ? sweep_row : modify_voq[VOQ_W-1:1];
-  assign write_data = sweeping ? '0 : row_next;
+  // The clear drops the commit of the link down slot. Only an image read can
+  // have merged it by the first sweep cycle, and its write is suppressed there.
+  assign write_en = (modify_valid && (modify_writes || merge) && !clear_now) || modify_sweep;
+  assign write_row = modify_voq[VOQ_W-1:1];
+  assign write_data = modify_sweep ? '0 : row_next;
 
-  // a bank being cleared reads as zero
-  assign image_entry = sweeping ? '0 : entry_next;
+  // Until the sweep after core reset is over the RAM holds random rows, and a
+  // bank being cleared reads as zero.
+  assign image_entry = modify_sweep || modify_random ? '0 : entry_next;
 
   // ===========================================================================
-  // Bank clear
+  // Bank sweep
   // ===========================================================================
 
-  logic clear_pending;
+  logic                     clear_pending;
+  logic                     sweeping;
+  logic                     sweep_last;
+  logic [SWEEP_GROUP_W-1:0] sweep_start;
+  logic [              1:0] found;
 
   // The bitmaps are cleared at the start of the window of the slot of the link
   // down, after the engine A commit of that slot, whose bank update is dropped.
-  // The rows follow at one per cycle, which takes 16 slots.
-  assign clear_now = clear_pending && phase == PH_BANK_CLEAR;
+  // From that cycle on every row is read and cleared, one per cycle in the
+  // shared row order, until the row before the first one comes round again.
+  assign clear_now  = clear_pending && phase == PH_BANK_CLEAR;
+  assign sweep_read = clear_now || sweeping;
+  assign sweep_last = sweep_row == {sweep_start, PH_SWEEP_LAST};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_pending <= 1'b1;
       sweeping      <= 1'b0;
-      sweep_row     <= '0;
+      sweep_start   <= '0;
+      rows_random   <= 1'b1;
     end else begin
       if (link_down) clear_pending <= 1'b1;
       else if (clear_now) clear_pending <= 1'b0;
 
       if (clear_now) begin
-        sweeping  <= 1'b1;
-        sweep_row <= '0;
-      end else if (sweeping) begin
-        sweep_row <= sweep_row + 1'b1;
-        if (sweep_row == ROW_W'(BANK_ROWS - 1)) sweeping <= 1'b0;
+        sweeping    <= 1'b1;
+        sweep_start <= sweep_row[ROW_W-1:PHASE_W];
+      end else if (sweeping && sweep_last) begin
+        sweeping    <= 1'b0;
+        rows_random <= 1'b0;
       end
     end
+  end
+
+  // entries still in flight, none from the random rows after core reset
+  always_comb begin
+    for (int k = 0; k < 2; k++) found[k] = base_row[k].inflight != '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sweep_found <= '0;
+    else sweep_found <= SWEEP_READS && modify_sweep && !modify_random ? found : '0;
   end
 
   // ===========================================================================
@@ -373,6 +408,24 @@ module lps_voq_bank
 
   a_sweep_idle :
   assert property (sweeping |-> !(modify_valid && (modify_writes || merge)) && !pending);
+
+  a_sweep_alone :
+  assert property (sweep_read |-> !commit_read && !window_read && read_row == sweep_row);
+
+  a_sweep_no_wrap :
+  assert property (sweeping |-> sweep_row != {sweep_start, PH_BANK_CLEAR});
+
+  a_sweep_clears :
+  assert property (modify_sweep |-> write_en && write_row == $past(sweep_row) && write_data == '0);
+
+  a_down_not_sweeping :
+  assert property (link_down |-> !clear_pending && !sweeping);
+
+  a_found_from_sweep :
+  assert property (sweep_found != '0 |-> SWEEP_READS && $past(modify_sweep && !modify_random));
+
+  a_random_rows_hidden :
+  assert property (modify_random |-> image_entry == '0 && !(modify_valid && modify_writes));
 
   a_image_no_wrap :
   assert property (merge |-> entry_before.image != '0);

@@ -22,6 +22,7 @@ module lps_voq_image
     input  lps_grant_t      [      E-1:0][P-1:0]        commit,
     output logic            [      P-1:0][P-1:0][C-1:0] nonempty,
     output lps_res_evt_t    [      P-1:0]               res_evt,
+    output lps_sweep_t                                  sweep,
     input  lps_img_rd_req_t                             img_rd_req,
     output lps_img_rd_rsp_t                             img_rd_rsp
 );
@@ -46,6 +47,40 @@ module lps_voq_image
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) slot_seq <= '0;
     else if (phase == PHASE_W'(SLOT_CYCLES - 1)) slot_seq <= slot_seq + 1'b1;
+  end
+
+  // ===========================================================================
+  // Bank sweep
+  // ===========================================================================
+
+  logic [ROW_W-1:0]      sweep_row;
+  logic [ROW_W-1:0]      sweep_row_read;
+  logic [ROW_W-1:0]      sweep_row_found;
+  logic [    P-1:0][1:0] bank_found;
+  logic [      1:0]      found_any;
+
+  assign sweep_row = {slot_seq[SWEEP_GROUP_W-1:0], phase};
+
+  always_comb begin
+    found_any = '0;
+    for (int i = 0; i < P; i++) found_any |= bank_found[i];
+  end
+
+  // The banks register their found bits one cycle after the RAM read, and the
+  // OR over the banks takes one more. The row delay resets to the rows before
+  // row 0, so that it is in step from the first cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_row_read  <= ROW_W'(BANK_ROWS - 1);
+      sweep_row_found <= ROW_W'(BANK_ROWS - 2);
+      sweep.found     <= '0;
+      sweep.row       <= ROW_W'(BANK_ROWS - 3);
+    end else begin
+      sweep_row_read  <= sweep_row;
+      sweep_row_found <= sweep_row_read;
+      sweep.found     <= found_any;
+      sweep.row       <= sweep_row_found;
+    end
   end
 
   // ===========================================================================
@@ -162,6 +197,8 @@ module lps_voq_image
         .accept     (input_accept),
         .commit     (input_commit),
         .link_down  (link_down[i]),
+        .sweep_row  (sweep_row),
+        .sweep_found(bank_found[i]),
         .image_read (image_request.valid && image_request.in_port == PORT_W'(i)),
         .image_voq  (image_request.voq),
         .image_taken(image_taken[i]),
@@ -231,6 +268,14 @@ module lps_voq_image
 
   a_image_taken :
   assert property ($onehot0(image_taken) && (image_taken == '0 || image_request.valid));
+
+  a_sweep_row_delay :
+  assert property (sweep.row + ROW_W'(3) == sweep_row);
+
+  if (E == 1) begin : g_no_sweep_audit
+    a_sweep_silent :
+    assert property (sweep.found == '0);
+  end
 
   for (genvar p = 0; p < P; p++) begin : g_port_checks
     a_ring_write :

@@ -49,6 +49,21 @@ package lps_voq_pkg;
   endfunction
 
   // ===========================================================================
+  // Bank sweep
+  // ===========================================================================
+
+  // Every sweeping bank reads row (8t + p) mod 128 in phase p of slot t, so
+  // the row is {slot[3:0], phase} and a slot covers four whole outputs.
+  localparam int unsigned SWEEP_GROUP_W = ROW_W - PHASE_W;
+  localparam int unsigned SWEEP_OUTPUTS = 2 * SLOT_CYCLES / (1 << CLASS_W);
+
+  // found bits over all banks, one per entry of the row read three cycles ago
+  typedef struct packed {
+    logic [1:0]       found;
+    logic [ROW_W-1:0] row;
+  } lps_sweep_t;
+
+  // ===========================================================================
   // Entries and operations
   // ===========================================================================
 
