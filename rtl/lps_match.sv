@@ -10,19 +10,20 @@ module lps_match
     localparam int unsigned P = CFG.ports,
     localparam int unsigned C = CFG.classes
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic       [PHASE_W-1:0]               phase,
-    input  logic       [ SLOT_W-1:0]               slot,
-    input  logic       [      P-1:0][P-1:0]        req_full,
-    input  logic       [      P-1:0][P-1:0]        req_first,
-    input  logic       [CLASS_W-1:0][P-1:0][P-1:0] req_class,
-    input  logic       [      P-1:0][P-1:0][C-1:0] nonempty,
-    input  logic       [      P-1:0][C-1:0]        credit_ok,
-    output lps_grant_t [      P-1:0]               accept,
-    output lps_grant_t [      P-1:0]               commit,
-    output lps_xbar_t  [      P-1:0]               commit_xbar,
-    output logic                                   commit_strobe
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic       [PHASE_W-1:0]                     phase,
+    input  logic       [ SLOT_W-1:0]                     slot,
+    input  logic       [      P-1:0][      P-1:0]        req_full,
+    input  logic       [      P-1:0][      P-1:0]        req_first,
+    input  logic       [CLASS_W-1:0][      P-1:0][P-1:0] req_class,
+    input  logic       [      P-1:0][      P-1:0][C-1:0] nonempty,
+    input  logic       [      P-1:0][      C-1:0]        credit_ok,
+    output lps_grant_t [      P-1:0]                     accept,
+    output lps_grant_t [      P-1:0]                     commit,
+    output lps_xbar_t  [      P-1:0]                     commit_xbar,
+    output logic       [      P-1:0][CLASS_W-1:0]        commit_class,
+    output logic                                         commit_strobe
 );
 
   // ===========================================================================
@@ -420,6 +421,9 @@ module lps_match
                                && nonempty[offer_input[o]][o][record_class]
                                && credit_ok[o][record_class];
       commit_xbar[o].in_port = PORT_W'(offer_input[o]);
+      for (int b = 0; b < CLASS_W; b++) begin
+        commit_class[o][b] = offer_class[b][o];
+      end
     end
   end
 

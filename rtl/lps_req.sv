@@ -10,18 +10,19 @@ module lps_req
     localparam int unsigned C = CFG.classes,
     localparam int unsigned E = CFG.engines
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic            [PHASE_W-1:0]               phase,
-    input  lps_global_cfg_t                             global_cfg,
-    input  lps_port_cfg_t   [      P-1:0]               port_cfg,
-    input  lps_link_t       [      P-1:0]               link,
-    input  logic            [      P-1:0][P-1:0][C-1:0] nonempty,
-    input  logic            [      P-1:0][C-1:0]        class_ok,
-    input  lps_grant_t      [      E-1:0][P-1:0]        commit,
-    output logic            [      P-1:0][P-1:0]        req_full,
-    output logic            [      P-1:0][P-1:0]        req_first,
-    output logic            [CLASS_W-1:0][P-1:0][P-1:0] req_class
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic            [PHASE_W-1:0]                     phase,
+    input  lps_global_cfg_t                                   global_cfg,
+    input  lps_port_cfg_t   [      P-1:0]                     port_cfg,
+    input  lps_link_t       [      P-1:0]                     link,
+    input  logic            [      P-1:0][P-1:0][      C-1:0] nonempty,
+    input  logic            [      P-1:0][C-1:0]              class_ok,
+    input  lps_xbar_t       [      E-1:0][P-1:0]              commit_xbar,
+    input  logic            [      E-1:0][P-1:0][CLASS_W-1:0] commit_class,
+    output logic            [      P-1:0][P-1:0]              req_full,
+    output logic            [      P-1:0][P-1:0]              req_first,
+    output logic            [CLASS_W-1:0][P-1:0][      P-1:0] req_class
 );
 
   // ===========================================================================
@@ -30,7 +31,6 @@ module lps_req
 
   localparam int unsigned DEFICIT_W = QUANTUM_W;
   localparam int unsigned OUTPUT_W = $clog2(P);
-  localparam int unsigned CLASS_SEL_W = $clog2(C);
   localparam int unsigned PAIRS = P * P;
   localparam int unsigned PAIR_W = $clog2(PAIRS);
   localparam int unsigned ENGINE_SEL_W = (E > 1) ? $clog2(E) : 1;
@@ -62,17 +62,6 @@ module lps_req
   // synthesis.
   function automatic logic [P-1:0] or_rows(input logic [P-1:0][P-1:0] rows);
     logic [P-1:0][P-1:0] level;
-    level = rows;
-    for (int unsigned count = P / 2; count > 0; count = count / 2) begin
-      for (int unsigned row = 0; row < count; row++) begin
-        level[row] = level[2*row] | level[2*row+1];
-      end
-    end
-    return level[0];
-  endfunction
-
-  function automatic logic [P*C-1:0] or_voq_rows(input logic [P-1:0][P*C-1:0] rows);
-    logic [P-1:0][P*C-1:0] level;
     level = rows;
     for (int unsigned count = P / 2; count > 0; count = count / 2) begin
       for (int unsigned row = 0; row < count; row++) begin
@@ -321,13 +310,16 @@ module lps_req
   // Deficit charge and refill
   // ===========================================================================
 
-  logic       [E-1:0]                       commit_window;
-  logic       [C-1:1][P-1:0]                seen_now;
-  lps_grant_t [P-1:0]                       committed;
-  logic       [P-1:0][C-1:0]                charge;  // [output][class]
-  logic       [P-1:0][C-1:1][DEFICIT_W-1:0] charged;
-  logic       [P-1:0]                       refill;
-  logic       [P-1:0][C-1:1][DEFICIT_W-1:0] deficit_next;
+  logic         [E-1:0]        commit_window;
+  logic         [C-1:1][P-1:0] seen_now;
+  logic         [P-1:0]        charge_valid;
+  logic         [P-1:0][C-1:1] charge_hit;
+  deficit_set_t                charged;
+  logic         [P-1:0]        refill_charged;
+  logic         [P-1:0]        refill_idle;
+  deficit_set_t                next_charged;
+  deficit_set_t                next_idle;
+  deficit_set_t                deficit_next;
 
   always_comb begin
     for (int e = 0; e < E; e++) begin
@@ -337,33 +329,32 @@ module lps_req
 
   assign seen_now = weighted_seen[view];
 
-  // The engines commit in different phases, so their records are merged per
-  // input before the decode. A matching is one-to-one, so every output takes
-  // at most one charge.
+  // The per-output records are used, because the per-input ones would need a
+  // 64-input OR per output behind validation. Both outcomes of every output
+  // are prepared from registers, and the validation only picks one of them.
   always_comb begin
-    logic [P-1:0][P*C-1:0] charge_rows;
-    for (int i = 0; i < P; i++) begin
-      committed[i] = '0;
-      for (int e = 0; e < E; e++) begin
-        if (commit[e][i].valid) committed[i] = commit[e][i];
-      end
-      charge_rows[i] = (P * C)'(committed[i].valid)
-          << {committed[i].out_port[OUTPUT_W-1:0], committed[i].tclass[CLASS_SEL_W-1:0]};
-    end
-    charge = or_voq_rows(charge_rows);
-  end
-
-  always_comb begin
+    logic [CLASS_W-1:0] charge_class;
     for (int o = 0; o < P; o++) begin
-      refill[o] = 1'b1;
-      for (int c = 1; c < C; c++) begin
-        charged[o][c] = (charge[o][c] && deficit_plane[c][o]) ? deficit_view[o][c] - 1'b1
-                                                               : deficit_view[o][c];
-        if (seen_now[c][o] && charged[o][c] != '0) refill[o] = 1'b0;
+      charge_valid[o] = 1'b0;
+      for (int e = 0; e < E; e++) begin
+        charge_valid[o] |= commit_xbar[e][o].valid;
       end
+      charge_class = commit_class[view][o];
+
+      refill_charged[o] = 1'b1;
+      refill_idle[o]    = 1'b1;
       for (int c = 1; c < C; c++) begin
-        deficit_next[o][c] = refill[o] ? port_cfg[o].quantum[c] : charged[o][c];
+        charge_hit[o][c] = charge_class == CLASS_W'(c) && deficit_plane[c][o];
+        charged[o][c] = charge_hit[o][c] ? deficit_view[o][c] - 1'b1 : deficit_view[o][c];
+        if (seen_now[c][o] && charged[o][c] != '0) refill_charged[o] = 1'b0;
+        if (seen_now[c][o] && deficit_plane[c][o]) refill_idle[o] = 1'b0;
       end
+
+      for (int c = 1; c < C; c++) begin
+        next_charged[o][c] = refill_charged[o] ? port_cfg[o].quantum[c] : charged[o][c];
+        next_idle[o][c]    = refill_idle[o] ? port_cfg[o].quantum[c] : deficit_view[o][c];
+      end
+      deficit_next[o] = charge_valid[o] ? next_charged[o] : next_idle[o];
     end
   end
 
@@ -378,7 +369,7 @@ module lps_req
   end
 
   logic unused_bits;
-  assign unused_bits = ^{global_cfg, port_cfg, link, charge};
+  assign unused_bits = ^{global_cfg, port_cfg, link, commit_xbar};
 
   // ===========================================================================
   // Assertions
@@ -413,8 +404,8 @@ module lps_req
       sample_window[e] = phase == sample_phase(e);
       own_view[e]      = view == engine_sel_t'(e);
       commit_any[e]    = 1'b0;
-      for (int i = 0; i < P; i++) begin
-        commit_any[e] |= commit[e][i].valid;
+      for (int o = 0; o < P; o++) begin
+        commit_any[e] |= commit_xbar[e][o].valid;
       end
     end
   end

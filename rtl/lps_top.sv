@@ -87,6 +87,7 @@ module lps_top
   lps_grant_t       [    E-1:0][P-1:0]               accept;
   lps_grant_t       [    E-1:0][P-1:0]               commit;
   lps_xbar_t        [    E-1:0][P-1:0]               commit_xbar;
+  logic             [    E-1:0][P-1:0][ CLASS_W-1:0] commit_class;
   logic             [    E-1:0]                      commit_strobe;
 
   lps_grant_t       [    E-1:0][P-1:0]               tx_rec;
@@ -191,18 +192,19 @@ module lps_top
   lps_req #(
       .CFG(CFG)
   ) u_req (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .phase     (phase),
-      .global_cfg(global_cfg),
-      .port_cfg  (port_cfg),
-      .link      (link),
-      .nonempty  (nonempty),
-      .class_ok  (class_ok),
-      .commit    (commit),
-      .req_full  (req_full),
-      .req_first (req_first),
-      .req_class (req_class)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .phase       (phase),
+      .global_cfg  (global_cfg),
+      .port_cfg    (port_cfg),
+      .link        (link),
+      .nonempty    (nonempty),
+      .class_ok    (class_ok),
+      .commit_xbar (commit_xbar),
+      .commit_class(commit_class),
+      .req_full    (req_full),
+      .req_first   (req_first),
+      .req_class   (req_class)
   );
 
   for (genvar e = 0; e < E; e++) begin : g_engine
@@ -222,6 +224,7 @@ module lps_top
         .accept       (accept[e]),
         .commit       (commit[e]),
         .commit_xbar  (commit_xbar[e]),
+        .commit_class (commit_class[e]),
         .commit_strobe(commit_strobe[e])
     );
   end
