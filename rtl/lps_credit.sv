@@ -491,7 +491,9 @@ module lps_credit
 `ifndef SYNTHESIS
   if (E > 1) begin : g_check
     logic [CREDIT_W-1:0]        cap_last;
-    logic                       cap_lowered;
+    logic                       cap_lowering;
+    logic [       P-1:0][C-1:0] cap_stale;
+    logic [       P-1:0][C-1:0] rewritten;
     logic [       P-1:0][C-1:0] over_cap;
     logic [       P-1:0][C-1:0] consume_empty;
     logic [       P-1:0][C-1:0] audit_credit;
@@ -501,14 +503,31 @@ module lps_credit
     logic                       missed_none;
     logic                       event_any;
 
-    // A lowered capacity leaves higher counters until their next add.
+    // A lowered capacity leaves higher counters until they are next written
+    // from the capacity or from a nonzero sum, which counts from the edge that
+    // lowers it.
+    assign cap_lowering = global_cfg.credit_cap < cap_last;
+
+    always_comb begin
+      for (int o = 0; o < P; o++) begin
+        for (int c = 0; c < C; c++) begin
+          rewritten[o][c] = g_credit.audit_start[o][c]
+                         || (g_credit.audit_state[o][c] != AUDIT_IDLE
+                             && g_credit.state_d[o][c] == AUDIT_IDLE)
+                         || (phase == PH_ADD && g_credit.audit_state[o][c] == AUDIT_IDLE
+                             && g_credit.sum_q[o][c] != '0);
+        end
+      end
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        cap_last    <= CREDIT_W'(128);
-        cap_lowered <= 1'b0;
+        cap_last  <= CREDIT_W'(128);
+        cap_stale <= '0;
       end else begin
         cap_last <= global_cfg.credit_cap;
-        if (global_cfg.credit_cap < cap_last) cap_lowered <= 1'b1;
+        if (cap_lowering) cap_stale <= '1;
+        else cap_stale <= cap_stale & ~rewritten;
       end
     end
 
@@ -517,7 +536,8 @@ module lps_credit
         cancel_up[o] = 1'b0;
         for (int e = 0; e < E; e++) cancel_up[o] |= cancelled[e][o].valid && link[o].up;
         for (int c = 0; c < C; c++) begin
-          over_cap[o][c] = !cap_lowered && g_credit.credit_q[o][c] > global_cfg.credit_cap;
+          over_cap[o][c] = !cap_lowering && !cap_stale[o][c]
+                        && g_credit.credit_q[o][c] > global_cfg.credit_cap;
           consume_empty[o][c] = g_credit.consume[o][c] && g_credit.credit_q[o][c] == '0;
           audit_credit[o][c] = g_credit.audit_state[o][c] != AUDIT_IDLE
                             && g_credit.credit_q[o][c] != '0;
