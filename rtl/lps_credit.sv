@@ -503,9 +503,9 @@ module lps_credit
     logic                       missed_none;
     logic                       event_any;
 
-    // A lowered capacity leaves higher counters until they are next written
-    // from the capacity or from a nonzero sum, which counts from the edge that
-    // lowers it.
+    // A lowered capacity leaves higher counters in place. Such a counter is
+    // exempt from the edge of the lowering until it is next written from the
+    // capacity or from a nonzero sum.
     assign cap_lowering = global_cfg.credit_cap < cap_last;
 
     always_comb begin
