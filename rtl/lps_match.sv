@@ -469,6 +469,7 @@ module lps_match
   logic [P-1:0] commit_output;
   logic [P-1:0] xbar_valid;
   logic [P-1:0] xbar_consistent;
+  logic [P-1:0] class_consistent;
   logic [P-1:0] input_consistent;
   logic [P-1:0] port_out_of_range;
 
@@ -490,6 +491,8 @@ module lps_match
                            || (((commit_xbar[o].in_port & ABOVE_PORTS) == '0)
                                && commit[offer_input[o]].valid
                                && (commit[offer_input[o]].out_port == PORT_W'(o)));
+      class_consistent[o] = !commit_xbar[o].valid
+                            || (commit[offer_input[o]].tclass == commit_class[o]);
     end
   end
 
@@ -511,6 +514,9 @@ module lps_match
   ) == $countones(
       xbar_valid
   )));
+
+  a_commit_class_per_output :
+  assert property (@(posedge clk) disable iff (!rst_n) &class_consistent);
 
   a_port_range :
   assert property (@(posedge clk) disable iff (!rst_n) port_out_of_range == '0);

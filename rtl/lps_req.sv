@@ -422,6 +422,12 @@ module lps_req
   a_presented_class_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) bad_class == '0);
 
+  a_one_engine_commits :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(commit_any));
+
+  a_charge_in_commit_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) (charge_valid != '0) |-> (commit_window != '0));
+
   for (genvar e = 0; e < E; e++) begin : g_commit_check
     a_commit_in_phase :
     assert property (@(posedge clk) disable iff (!rst_n) commit_any[e] |-> commit_window[e]);
