@@ -176,12 +176,11 @@ module lps_req
   logic         [C-1:1][P-1:0] deficit_plane;  // [class][output], D > 0
   deficit_set_t [E-1:0]        deficit;
   deficit_set_t                deficit_view;
+  engine_sel_t                 view;
 
   // Every engine samples and commits against its own set, and the two sample
   // and commit phases of one engine are adjacent. One register picks the set
   // for both, so the request and charge logic exist once.
-  engine_sel_t                 view;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       view <= engine_in_view(PHASE_W'(0));
