@@ -540,8 +540,10 @@ Accept
     chooses among tier 0 only. It accepts the first granting output at or
     after its accept pointer *a*\ [*i*], counting upward modulo *P*.
 
-Every matching whose sampling slot *s* is a multiple of *P* / 2 is a diagonal
-matching with *k* = (*s* / (*P* / 2)) mod *P*. In its first iteration the
+Every matching m\ :sub:`s` whose index *s* is a multiple of *P* / 2 is a
+diagonal matching with *k* = (*s* / (*P* / 2)) mod *P*. In CIOQ2 this holds
+for m\ :sup:`A`\ :sub:`s` and m\ :sup:`B`\ :sub:`s` alike, although
+m\ :sup:`B`\ :sub:`s` samples in slot *s* + 1. In its first iteration the
 grant arbiter of output *o* starts at input (*o* - *k*) mod *P* and the accept
 arbiter of input *i* starts at output (*i* + *k*) mod *P*. Its second and
 third iterations use the pointers as usual.
