@@ -671,6 +671,11 @@ the capacity and counts one CREDIT error at the output's port, which never
 happens while credits are conserved. An audit start and an audit end write
 the counter at once (0 and the capacity).
 
+A write of CREDIT_CFG changes only the capacity. A counter above the new
+capacity keeps its value until the next audit start or end of its class.
+Every class of an output is audited when the output's link comes up, so
+CREDIT_CFG is written while the output is not in LINK_UP.
+
 10.3 Audits
 -----------
 
