@@ -363,8 +363,10 @@ When a link goes down in slot *s*:
 
 - Its input is masked from the requests of m\ :sub:`s` on, and its output
   too.
-- Its bank is cleared in the operation window of slot *s*. Validation of
-  m\ :sub:`s` therefore drops every pair of that input.
+- Its operation queue is emptied, and its bank is cleared at the start of
+  the operation window of slot *s*. Validation of m\ :sub:`s` therefore drops
+  every pair of that input, and in CIOQ2 so does the validation of
+  m\ :sup:`B`\ :sub:`s-1`.
 - Grant records of that port still in the delay line are cancelled. A grant
   word built while the port is not in LINK_UP carries no grants. The crossbar
   configuration of a cancelled grant is not cancelled. It is driven in slot
@@ -546,7 +548,8 @@ for m\ :sup:`A`\ :sub:`s` and m\ :sup:`B`\ :sub:`s` alike, although
 m\ :sup:`B`\ :sub:`s` samples in slot *s* + 1. In its first iteration the
 grant arbiter of output *o* starts at input (*o* - *k*) mod *P* and the accept
 arbiter of input *i* starts at output (*i* + *k*) mod *P*. Its second and
-third iterations use the pointers as usual.
+third iterations use the pointers as usual. In CIOQ2 each engine has its own
+grant and accept pointers.
 
 8.4 Validation, commit and pointers
 -----------------------------------
@@ -574,8 +577,9 @@ engine. An output with no eligible weighted class is refilled too. Pointers and 
 -----------------
 
 A VOQ meets the premise in a slot when its class comes first, in the order of
-section 8.1, among the classes pending at its input and at its output. A VOQ
-that meets the premise in every slot of an interval of 4,096 slots is granted
+section 8.1, among the classes pending at its input and at its output. In
+CIOQ2 the order is taken with the deficits of each engine, and the premise
+holds only when it holds for both. A VOQ that meets the premise in every slot of an interval of 4,096 slots is granted
 within it. A pair (*i*, *i* + *k*) is the mutual first choice of the first
 iteration in every diagonal matching with that *k*, so the diagonal rule
 alone grants it within *P* x *P* / 2 slots (2,048 at 64 ports, 8 at 4 ports).
@@ -616,7 +620,8 @@ CIOQ2 adds engine B between the two halves of the window:
    and m\ :sup:`B`\ :sub:`s-2`. Then start the audits found by bank sweeps
    in slot *s* - 1 (section 10.3), and add the credit returns of slot
    *s* - 1 (section 10.2).
-3. First half of the window of slot *s*.
+3. First half of the window of slot *s*, bank clears of links that went
+   down in step 1 included.
 4. Validate and commit m\ :sup:`B`\ :sub:`s-1` against the image and credits
    after step 3.
 5. Sample m\ :sup:`B`\ :sub:`s` after the commits of m\ :sup:`B`\ :sub:`s-1`
@@ -668,13 +673,15 @@ m\ :sup:`A`\ :sub:`s+1` and before engine B validates
 m\ :sup:`B`\ :sub:`s`. A sum for a class that is in an audit at the add is
 discarded. A sum that would take the counter above the capacity sets it to
 the capacity and counts one CREDIT error at the output's port, which never
-happens while credits are conserved. An audit start and an audit end write
-the counter at once (0 and the capacity).
+happens while credits are conserved. A sum of zero is not added. An audit
+start and an audit end write the counter at once (0 and the capacity).
 
-A write of CREDIT_CFG changes only the capacity. A counter above the new
-capacity keeps its value until the next audit start or end of its class.
-Every class of an output is audited when the output's link comes up, so
-CREDIT_CFG is written while the output is not in LINK_UP.
+CREDIT_CFG is common to all outputs. It must be written only while no port
+is in LINK_UP and no record is left in the delay lines, that is, 64 slots or
+more after the last port left LINK_UP or before the first bring-up after core
+reset. A write changes only the capacity. A counter above the new capacity
+keeps its value until the next audit start or end of its class, and every
+class of an output is audited when the output's link comes up.
 
 10.3 Audits
 -----------
@@ -691,9 +698,11 @@ A start during an audit restarts it.
 An audit starts in three cases:
 
 - for every class of an output when the output's link comes up, including
-  the first bring-up after core reset,
+  the first bring-up after core reset, in step 1 of that slot (section 9), so
+  the audit masks m\ :sup:`A`\ :sub:`s` on,
 - for one class when a grant of that class to that output resolves as
-  ambiguous,
+  ambiguous, when the resolution is served in the operation window, so every
+  later validation and request sampling sees it,
 - for one class when the bank sweep of an input that went down finds a VOQ
   of that output and class with *N* > 0.
 
@@ -709,7 +718,8 @@ in a row read in slot *t* starts in phase 5 of slot *t* + 1, before the credit
 returns of slot *t* are added. *N* > 0 covers every grant that departed and
 was not resolved, and also grants still in the delay line, which are
 cancelled, so the sweep can start an audit that was not needed. The sweep of
-a core reset starts no audit.
+a core reset starts no audit. While a bank is swept, the image read port
+returns *I* = *N* = 0 for that input.
 
 11. Errors
 ==========
