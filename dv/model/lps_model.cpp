@@ -306,6 +306,7 @@ struct Model::Impl {
   std::vector<Pair> pending_b_pairs;
   bool pending_b = false;
   std::vector<Grant> commits;
+  std::array<long, 2> dropped{};
 
   // CIOQ2 credits and audits
   std::vector<std::array<int, 4>> credit;
@@ -853,8 +854,11 @@ void Model::Impl::commit(int engine, const Requests& requests, const std::vector
 
   // validate and commit
   for (const Pair& pair : pairs) {
-    if (!((nonempty[pair.in_port][pair.tclass] >> pair.out_port) & 1)) continue;
-    if (flow_credit() && credit[pair.out_port][pair.tclass] == 0) continue;
+    bool covered = (nonempty[pair.in_port][pair.tclass] >> pair.out_port) & 1;
+    if (!covered || (flow_credit() && credit[pair.out_port][pair.tclass] == 0)) {
+      ++dropped[engine];
+      continue;
+    }
 
     size_t entry = size_t(pair.in_port) * kVoqs + voq(pair.out_port, pair.tclass);
     set_image(pair.in_port, pair.out_port, pair.tclass, image[entry] - 1);
@@ -1105,6 +1109,8 @@ int Model::delay(int port) const { return impl_->links.at(port).delay; }
 bool Model::suspect(int port) const { return impl_->links.at(port).suspect; }
 
 const std::vector<Model::Grant>& Model::last_commits() const { return impl_->commits; }
+
+long Model::validation_drops(int engine) const { return impl_->dropped.at(engine); }
 
 bool Model::r_pending() const { return impl_->cfg.rtt_max != impl_->rtt_applied; }
 int Model::rtt_applied() const { return impl_->rtt_applied; }

@@ -129,6 +129,7 @@ class Model {
   // as (input, output, class), for invariant checks
   struct Grant { int engine, in_port, out_port, tclass; };
   const std::vector<Grant>& last_commits() const;
+  long validation_drops(int engine) const;      // accepted pairs not committed, cumulative
 
   // Register view
   bool r_pending() const;                       // CTRL.r_pending

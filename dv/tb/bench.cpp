@@ -1454,6 +1454,9 @@ void Bench::finish_checks() {
   figure("null cells", std::to_string(crossbar_.null_cells()));
   figure("grants", std::to_string(stats_.grants));
   figure("model mismatches", std::to_string(mismatches_));
+  if (kEngines == 2 && model_)
+    figure("pairs dropped at validation", "engine A " + std::to_string(model_->validation_drops(0)) +
+                                              ", engine B " + std::to_string(model_->validation_drops(1)));
   if (faults) {
     long applied = 0;
     for (int p = 0; p < kPorts; ++p)
