@@ -421,8 +421,13 @@ module lps_voq_bank
   a_down_not_sweeping :
   assert property (link_down |-> !clear_pending && !sweeping);
 
-  a_found_from_sweep :
-  assert property (sweep_found != '0 |-> SWEEP_READS && $past(modify_sweep && !modify_random));
+  if (SWEEP_READS) begin : g_sweep_found
+    a_found_from_sweep :
+    assert property (sweep_found != '0 |-> $past(modify_sweep && !modify_random));
+  end else begin : g_sweep_silent
+    a_no_found :
+    assert property (sweep_found == '0);
+  end
 
   a_random_rows_hidden :
   assert property (modify_random |-> image_entry == '0 && !(modify_valid && modify_writes));
