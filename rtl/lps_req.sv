@@ -176,12 +176,11 @@ module lps_req
   logic         [C-1:1][P-1:0] deficit_plane;  // [class][output], D > 0
   deficit_set_t [E-1:0]        deficit;
   deficit_set_t                deficit_view;
+  engine_sel_t                 view;
 
   // Every engine samples and commits against its own set, and the two sample
   // and commit phases of one engine are adjacent. One register picks the set
   // for both, so the request and charge logic exist once.
-  engine_sel_t                 view;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       view <= engine_in_view(PHASE_W'(0));
@@ -421,6 +420,12 @@ module lps_req
 
   a_presented_class_eligible :
   assert property (@(posedge clk) disable iff (!rst_n) bad_class == '0);
+
+  a_one_engine_commits :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(commit_any));
+
+  a_charge_in_commit_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) (charge_valid != '0) |-> (commit_window != '0));
 
   for (genvar e = 0; e < E; e++) begin : g_commit_check
     a_commit_in_phase :
