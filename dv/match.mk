@@ -37,6 +37,7 @@ MATCH_SEQUENCES := random-sparse-amber \
                    reset-midflight-wren \
                    frozen-pointer-kestrel \
                    late-accept-plover \
+                   dropped-first-tern \
                    diagonal-osprey \
                    random-mixed-garnet
 

@@ -240,7 +240,7 @@ struct Traffic {
   int reset_high        = 0;
 };
 
-enum class Script { kRandom, kFrozenPointer, kLateAccept, kDiagonal };
+enum class Script { kRandom, kFrozenPointer, kLateAccept, kDropProbe, kDiagonal };
 
 struct Sequence {
   std::string name;
@@ -371,6 +371,14 @@ bool late_accept_script(Context& context, int64_t number, Matrix& requests) {
   return true;
 }
 
+// Random matchings with many validation drops, each followed by a dense
+// probe, so that a pointer moved by a dropped pair shows at once.
+bool drop_probe_script(Context& context, int64_t number, Matrix& requests) {
+  if (number % 2 == 0) return false;
+  dense_probe(context.random.chance(0.2) ? 0 : 1 + context.random.below(kClasses - 1), requests);
+  return true;
+}
+
 // Dense matchings around every diagonal slot, mixed with random ones that
 // scatter the pointers.
 bool diagonal_script(Context& context, int64_t number, Matrix& requests) {
@@ -391,6 +399,8 @@ bool scripted(Script script, Context& context, int64_t number, Matrix& requests)
       return frozen_pointer_script(context, number, requests);
     case Script::kLateAccept:
       return late_accept_script(context, number, requests);
+    case Script::kDropProbe:
+      return drop_probe_script(context, number, requests);
     case Script::kDiagonal:
       return diagonal_script(context, number, requests);
     case Script::kRandom:
@@ -476,6 +486,16 @@ std::vector<Sequence> make_sequences() {
     sequence.traffic   = {0.0, 0.0, 0.0, 0.0, 0.5, 0.0, 0.0, 0, 0};
     sequence.script    = Script::kLateAccept;
     sequence.targets   = {"LATE_PROBED_IT2", "LATE_PROBED_IT3"};
+    sequences.push_back(sequence);
+  }
+  {
+    Sequence sequence;
+    sequence.name      = "dropped-first-tern";
+    sequence.situation = "First-iteration pairs dropped at validation, each followed by a dense probe";
+    sequence.matchings = kPorts > 8 ? 600 : 2400;
+    sequence.traffic   = {0.05, 0.5, 0.0, 0.5, 0.5, 0.5, 0.3, 0, 0};
+    sequence.script    = Script::kDropProbe;
+    sequence.targets   = {"DROP_PROBED"};
     sequences.push_back(sequence);
   }
   {
@@ -786,6 +806,8 @@ void Bench::commit(const Matching& matching) {
       const bool nonempty_ok = matching.nonempty[(pair.in * kPorts + pair.out) * kClasses + pair.tclass];
       ++tally_[nonempty_ok ? "DROP_CREDIT" : "DROP_NONEMPTY"];
       if (pair.iteration == 1) ++tally_["DROP_FIRST_ITERATION"];
+      if (pair.iteration == 1 && sequence_.script == Script::kDropProbe && matching.number % 2 == 0)
+        ++tally_["DROP_PROBED"];
       continue;
     }
     committed.push_back(pair);
