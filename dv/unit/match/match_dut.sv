@@ -5,12 +5,12 @@
 module match_dut
   import lps_pkg::*;
 #(
-    parameter string       CONFIG = "iq8",
+    parameter string CONFIG = "iq8",
     parameter int unsigned ENGINE = 0,
     localparam lps_cfg_t   CFG    = CONFIG == "iq64"  ? LPS_CFG_IQ64  :
                                     CONFIG == "cioq8" ? LPS_CFG_CIOQ8 : LPS_CFG_IQ8,
-    localparam int unsigned P     = CFG.ports,
-    localparam int unsigned C     = CFG.classes
+    localparam int unsigned P = CFG.ports,
+    localparam int unsigned C = CFG.classes
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -26,6 +26,10 @@ module match_dut
     output lps_xbar_t  [      P-1:0]               commit_xbar,
     output logic                                   commit_strobe
 );
+
+  if (CONFIG != "iq8" && CONFIG != "cioq8" && CONFIG != "iq64") begin : g_config
+    $error("match_dut: unknown CONFIG %s", CONFIG);
+  end
 
   lps_match #(
       .CFG   (CFG),

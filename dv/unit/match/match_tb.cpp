@@ -258,8 +258,8 @@ struct Context {
   int64_t last_probe = -1;
 };
 
-// Class selection and the first-iteration matrix follow the specification's
-// rules, so that the unit only sees matrices that lps_req can produce.
+// The D > 0 flag is drawn per pair, which is finer than the per-output deficit
+// of lps_req, so more first matrices are reached than at the top level.
 void derive_first(Matrix& requests, const std::vector<bool>& positive) {
   std::vector<bool> has_class0(kPorts, false);
   for (int in = 0; in < kPorts; ++in)
@@ -371,16 +371,14 @@ bool late_accept_script(Context& context, int64_t number, Matrix& requests) {
   return true;
 }
 
-// Random matchings with many validation drops, each followed by a dense
-// probe, so that a pointer moved by a dropped pair shows at once.
+// dropped pairs, then a probe
 bool drop_probe_script(Context& context, int64_t number, Matrix& requests) {
   if (number % 2 == 0) return false;
   dense_probe(context.random.chance(0.2) ? 0 : 1 + context.random.below(kClasses - 1), requests);
   return true;
 }
 
-// Dense matchings around every diagonal slot, mixed with random ones that
-// scatter the pointers.
+// dense matchings around diagonal slots
 bool diagonal_script(Context& context, int64_t number, Matrix& requests) {
   const int64_t slot = number;
   const bool near    = slot % kHalf == 0 || slot % kHalf == 1 || slot % kHalf == kHalf - 1;
@@ -799,7 +797,6 @@ void Bench::check_outputs() {
 
 void Bench::commit(const Matching& matching) {
   std::vector<Pair> committed;
-  bool moved_late = false;
   for (const Pair& pair : matching.pairs) {
     ++tally_["ACCEPT_IT" + std::to_string(pair.iteration)];
     if (!matching.valid_pair(pair)) {
@@ -811,7 +808,6 @@ void Bench::commit(const Matching& matching) {
       continue;
     }
     committed.push_back(pair);
-    if (pair.iteration > 1) moved_late = true;
     if (sequence_.script == Script::kFrozenPointer && pair.in == 2 && pair.out == 0 && pair.iteration == 1)
       ++tally_["FROZEN_SERVED"];
   }
@@ -835,11 +831,10 @@ void Bench::commit(const Matching& matching) {
     if (static_cast<int>(shifts_.size()) == kPorts) tally_["DIAGONAL_ALL_SHIFTS"] = 1;
   }
 
-  // a late pair is probed by the next matching of late_accept_script
-  if (sequence_.script == Script::kLateAccept && moved_late) {
+  // late pairs before a probe
+  if (sequence_.script == Script::kLateAccept && matching.number % 2 == 0)
     for (const Pair& pair : committed)
       if (pair.iteration > 1) ++tally_["LATE_PROBED_IT" + std::to_string(pair.iteration)];
-  }
 
   engine_.commit(committed, matching.diagonal);
 }
