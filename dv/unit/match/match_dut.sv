@@ -12,19 +12,20 @@ module match_dut
     localparam int unsigned P = CFG.ports,
     localparam int unsigned C = CFG.classes
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic       [PHASE_W-1:0]               phase,
-    input  logic       [ SLOT_W-1:0]               slot,
-    input  logic       [      P-1:0][P-1:0]        req_full,
-    input  logic       [      P-1:0][P-1:0]        req_first,
-    input  logic       [CLASS_W-1:0][P-1:0][P-1:0] req_class,
-    input  logic       [      P-1:0][P-1:0][C-1:0] nonempty,
-    input  logic       [      P-1:0][C-1:0]        credit_ok,
-    output lps_grant_t [      P-1:0]               accept,
-    output lps_grant_t [      P-1:0]               commit,
-    output lps_xbar_t  [      P-1:0]               commit_xbar,
-    output logic                                   commit_strobe
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic       [PHASE_W-1:0]                     phase,
+    input  logic       [ SLOT_W-1:0]                     slot,
+    input  logic       [      P-1:0][      P-1:0]        req_full,
+    input  logic       [      P-1:0][      P-1:0]        req_first,
+    input  logic       [CLASS_W-1:0][      P-1:0][P-1:0] req_class,
+    input  logic       [      P-1:0][      P-1:0][C-1:0] nonempty,
+    input  logic       [      P-1:0][      C-1:0]        credit_ok,
+    output lps_grant_t [      P-1:0]                     accept,
+    output lps_grant_t [      P-1:0]                     commit,
+    output lps_xbar_t  [      P-1:0]                     commit_xbar,
+    output logic       [      P-1:0][CLASS_W-1:0]        commit_class,
+    output logic                                         commit_strobe
 );
 
   if (CONFIG != "iq8" && CONFIG != "cioq8" && CONFIG != "iq64") begin : g_config
@@ -47,6 +48,7 @@ module match_dut
       .accept       (accept),
       .commit       (commit),
       .commit_xbar  (commit_xbar),
+      .commit_class (commit_class),
       .commit_strobe(commit_strobe)
   );
 

@@ -251,13 +251,6 @@ struct Sequence {
   std::vector<std::string> targets;
 };
 
-struct Context {
-  Random random;
-  ReferenceEngine& engine;
-  std::map<std::string, int64_t>& tally;
-  int64_t last_probe = -1;
-};
-
 // The D > 0 flag is drawn per pair, which is finer than the per-output deficit
 // of lps_req, so more first matrices are reached than at the top level.
 void derive_first(Matrix& requests, const std::vector<bool>& positive) {
@@ -286,8 +279,7 @@ void derive_first(Matrix& requests, const std::vector<bool>& positive) {
   }
 }
 
-void random_requests(Context& context, const Traffic& traffic, Matrix& requests) {
-  Random& random       = context.random;
+void random_requests(Random& random, const Traffic& traffic, Matrix& requests) {
   const double density = random.between(traffic.density_low, traffic.density_high);
   std::vector<bool> positive(kPorts * kPorts, false);
   for (int in = 0; in < kPorts; ++in) {
@@ -333,7 +325,7 @@ void dense_probe(int tclass, Matrix& requests) {
 // Output 0 has its grant pointer at input 1. Input 1 presents class 0 at
 // output 1 and a weighted class at output 0, and input 2 a weighted class at
 // output 0.
-bool frozen_pointer_script(Context& context, int64_t number, Matrix& requests) {
+bool frozen_pointer_script(Random& random, int64_t number, Matrix& requests) {
   if (number % 64 == 0) {
     scripted_requests({{0, 0, 1, true}}, requests);
     return true;
@@ -343,11 +335,11 @@ bool frozen_pointer_script(Context& context, int64_t number, Matrix& requests) {
     return true;
   }
   std::vector<Ask> asks = {{1, 1, 0, true},
-                           {1, 0, 1, context.random.chance(0.5)},
-                           {2, 0, 2, context.random.chance(0.5)}};
+                           {1, 0, 1, random.chance(0.5)},
+                           {2, 0, 2, random.chance(0.5)}};
   for (int in = 3; in < kPorts; ++in)
     for (int out = 2; out < kPorts; ++out)
-      if (context.random.chance(0.2)) asks.push_back({in, out, context.random.below(kClasses), context.random.chance(0.5)});
+      if (random.chance(0.2)) asks.push_back({in, out, random.below(kClasses), random.chance(0.5)});
   scripted_requests(asks, requests);
   return true;
 }
@@ -355,7 +347,7 @@ bool frozen_pointer_script(Context& context, int64_t number, Matrix& requests) {
 // Only input b asks outputs b, b+1 and b+2 in iteration 1. Inputs b+1 and
 // b+2 ask the same outputs with no deficit left, so they reach the full matrix
 // only and are accepted in iteration 2 or 3. A dense probe follows.
-bool late_accept_script(Context& context, int64_t number, Matrix& requests) {
+bool late_accept_script(Random& random, int64_t number, Matrix& requests) {
   if (number % 2 == 1) {
     dense_probe(1 + static_cast<int>(number / 2) % (kClasses - 1), requests);
     return true;
@@ -365,25 +357,26 @@ bool late_accept_script(Context& context, int64_t number, Matrix& requests) {
   for (int n = 0; n < 3; ++n) {
     asks.push_back({base, wrap(base + n), 1, true});
     asks.push_back({wrap(base + 1), wrap(base + n), 2, false});
-    if (n > 0 || context.random.chance(0.5)) asks.push_back({wrap(base + 2), wrap(base + n), 3, false});
+    if (n > 0 || random.chance(0.5)) asks.push_back({wrap(base + 2), wrap(base + n), 3, false});
   }
   scripted_requests(asks, requests);
   return true;
 }
 
 // dropped pairs, then a probe
-bool drop_probe_script(Context& context, int64_t number, Matrix& requests) {
+bool drop_probe_script(Random& random, int64_t number, Matrix& requests) {
   if (number % 2 == 0) return false;
-  dense_probe(context.random.chance(0.2) ? 0 : 1 + context.random.below(kClasses - 1), requests);
+  dense_probe(random.chance(0.2) ? 0 : 1 + random.below(kClasses - 1), requests);
   return true;
 }
 
-// dense matchings around diagonal slots
-bool diagonal_script(Context& context, int64_t number, Matrix& requests) {
-  const int64_t slot = number;
-  const bool near    = slot % kHalf == 0 || slot % kHalf == 1 || slot % kHalf == kHalf - 1;
-  if (near && context.random.chance(0.8)) {
-    dense_probe(context.random.chance(0.3) ? 0 : 1 + context.random.below(kClasses - 1), requests);
+// Dense matchings around diagonal slots. The sequence has no resets, so the
+// matching number is also its slot.
+bool diagonal_script(Random& random, int64_t number, Matrix& requests) {
+  const int64_t place = number % kHalf;
+  const bool near     = place == 0 || place == 1 || place == kHalf - 1;
+  if (near && random.chance(0.8)) {
+    dense_probe(random.chance(0.3) ? 0 : 1 + random.below(kClasses - 1), requests);
     return true;
   }
   return false;
@@ -391,16 +384,16 @@ bool diagonal_script(Context& context, int64_t number, Matrix& requests) {
 
 // Fills the requests of one matching. Returns false to fall back to the
 // random traffic of the sequence.
-bool scripted(Script script, Context& context, int64_t number, Matrix& requests) {
+bool scripted(Script script, Random& random, int64_t number, Matrix& requests) {
   switch (script) {
     case Script::kFrozenPointer:
-      return frozen_pointer_script(context, number, requests);
+      return frozen_pointer_script(random, number, requests);
     case Script::kLateAccept:
-      return late_accept_script(context, number, requests);
+      return late_accept_script(random, number, requests);
     case Script::kDropProbe:
-      return drop_probe_script(context, number, requests);
+      return drop_probe_script(random, number, requests);
     case Script::kDiagonal:
-      return diagonal_script(context, number, requests);
+      return diagonal_script(random, number, requests);
     case Script::kRandom:
       break;
   }
@@ -554,7 +547,7 @@ class Bench {
  public:
   Bench(const Sequence& sequence, VerilatedContext& verilated)
       : sequence_(sequence),
-        context_{Random(name_hash(sequence.name)), engine_, tally_},
+        random_(name_hash(sequence.name)),
         noise_(name_hash(sequence.name + "/noise")),
         dut_(std::make_unique<Vmatch_dut>(&verilated)) {}
 
@@ -576,7 +569,7 @@ class Bench {
   const Sequence& sequence_;
   ReferenceEngine engine_;
   std::map<std::string, int64_t> tally_;
-  Context context_;
+  Random random_;
   Random noise_;
   std::unique_ptr<Vmatch_dut> dut_;
 
@@ -693,13 +686,13 @@ void Bench::sample() {
   // requests, as at the top level where every link is still down.
   if (matching->matching_slot >= 0) {
     ++matchings_;
-    if (!scripted(sequence_.script, context_, matching->number, matching->requests))
-      random_requests(context_, sequence_.traffic, matching->requests);
+    if (!scripted(sequence_.script, random_, matching->number, matching->requests))
+      random_requests(random_, sequence_.traffic, matching->requests);
   }
   matching->pairs = engine_.match(matching->requests, matching->diagonal);
 
   // validation bits
-  Random& random = context_.random;
+  Random& random = random_;
   for (size_t bit = 0; bit < matching->nonempty.size(); ++bit) matching->nonempty[bit] = random.chance(0.3);
   for (int in = 0; in < kPorts; ++in)
     for (int out = 0; out < kPorts; ++out) {
@@ -757,11 +750,13 @@ void Bench::check_outputs() {
   const bool commit_cycle = current_ && !in_reset_ && cycle_ - current_->sample_cycle == kCommitAfter;
   std::vector<const Pair*> expected_commit(kPorts, nullptr);
   std::vector<int> expected_input(kPorts, -1);
+  std::vector<int> expected_class(kPorts, -1);
   if (commit_cycle)
     for (const Pair& pair : current_->pairs)
       if (current_->valid_pair(pair)) {
         expected_commit[pair.in]  = &pair;
         expected_input[pair.out] = pair.in;
+        expected_class[pair.out] = pair.tclass;
       }
 
   for (int in = 0; in < kPorts; ++in) {
@@ -784,6 +779,14 @@ void Bench::check_outputs() {
       const std::string seen = valid ? "input " + std::to_string(in) : "none";
       report("commit_xbar", "output " + std::to_string(out), want, seen);
     }
+  }
+
+  // class of each output, read only where a pair is validated
+  for (int out = 0; out < kPorts; ++out) {
+    const int tclass = static_cast<int>(get_field(dut_->commit_class, out * 2, 2));
+    if (expected_class[out] >= 0 && tclass != expected_class[out])
+      report("commit_class", "output " + std::to_string(out), "class " + std::to_string(expected_class[out]),
+             "class " + std::to_string(tclass));
   }
 
   // The strobe is free in a commit phase with no matching in flight, as after
@@ -884,11 +887,12 @@ bool Bench::run() {
   const Traffic& traffic = sequence_.traffic;
   const auto schedule_reset = [&] {
     next_reset_ = traffic.reset_low > 0
-                      ? cycle_ + kSlotCycles * (traffic.reset_low + context_.random.below(traffic.reset_high - traffic.reset_low + 1)) +
-                            context_.random.below(kSlotCycles)
+                      ? cycle_ + kSlotCycles * (traffic.reset_low + random_.below(traffic.reset_high - traffic.reset_low + 1)) +
+                            random_.below(kSlotCycles)
                       : -1;
   };
 
+  std::printf("sequence %s: %s\n", sequence_.name.c_str(), sequence_.situation.c_str());
   dut_->clk   = 0;
   dut_->rst_n = 1;
   dut_->eval();
@@ -897,7 +901,7 @@ bool Bench::run() {
 
   while (matchings_ < sequence_.matchings || (current_ && cycle_ - current_->sample_cycle <= kCommitAfter)) {
     if (cycle_ == next_reset_) {
-      enter_reset(1 + context_.random.below(3));
+      enter_reset(1 + random_.below(3));
       schedule_reset();
       continue;
     }
