@@ -127,6 +127,7 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
   downs_after_commit_.assign(kPorts, 0);
   down_slots_.assign(kPorts, {});
   lost_grant_slots_.assign(kPorts, {});
+  lost_grants_.assign(kPorts, {});
   for (const TargetSpec& target : spec.targets)
     if (target.kind == TargetSpec::kImage) image_settle_ = target.within;
 
@@ -622,8 +623,11 @@ void Bench::slot_work() {
     // grant word with grants lost on the link
     const LinkWord& clean = grant_links_[p].last_sent();
     const bool with_grants = clean.valid && ((clean.word >> 54) & 1 || (clean.word >> 45) & 1);
-    if (with_grants && (received.valid != clean.valid || received.word != clean.word))
+    if (with_grants && (received.valid != clean.valid || received.word != clean.word)) {
+      const GrantWord fields = decode_grant(clean.word);
       lost_grant_slots_[p].push_back(dut_slot_ - grant_delay_[p]);
+      lost_grants_[p].push_back({dut_slot_ - grant_delay_[p], clean.epoch, {fields.grant[0], fields.grant[1]}});
+    }
 
     std::vector<Cell> dispatched;
     const uint64_t word = cards_[p].step(delivery, egress_[p].report(), dispatched);
@@ -678,10 +682,43 @@ void Bench::slot_work() {
 
   // CIOQ2 credit conservation (check in fabric.cpp)
   if (kEngines == 2 && model_ && !core_in_reset_) {
+    settle_lost_grants();
     std::vector<std::string> violations;
     crossbar_.check_credits(dut_slot_, epoch_, model_cfg_.credit_cap & 0xFF, *model_, egress_,
                             violations);
     for (const std::string& text : violations) fail("credit", text);
+  }
+}
+
+// A lost grant word whose link goes down before its status can arrive leaves
+// cells that are never sent and never resolved. They leave the credit ledger
+// in slot s + 17 of the down, once the audits of its sweep have started, so a
+// class that the sweep missed shows its lost credits as a violation.
+void Bench::settle_lost_grants() {
+  constexpr long kSweepSlots = 17;
+  for (int p = 0; p < kPorts; ++p) {
+    const long rtt = grant_delay_[p] + ingress_delay_[p];
+    std::vector<LostGrants>& pending = lost_grants_[p];
+    for (size_t k = 0; k < pending.size();) {
+      const LostGrants& lost = pending[k];
+      long down = -1;
+      for (const long slot : down_slots_[p])
+        if (slot >= lost.departed && slot < lost.departed + rtt) {
+          down = slot;
+          break;
+        }
+
+      bool settled = lost.epoch != epoch_ || (down < 0 && dut_slot_ >= lost.departed + rtt);
+      if (!settled && down >= 0 && dut_slot_ >= down + kSweepSlots) {
+        for (const Grant& grant : lost.grants)
+          if (grant.valid) crossbar_.strand(grant.out_port, grant.tclass);
+        settled = true;
+      }
+      if (settled)
+        pending.erase(pending.begin() + static_cast<long>(k));
+      else
+        ++k;
+    }
   }
 }
 

@@ -283,6 +283,13 @@ class Bench {
   std::vector<long> downs_after_commit_;
   std::vector<std::vector<long>> down_slots_;         // [port] slots leaving LINK_UP
   std::vector<std::vector<long>> lost_grant_slots_;   // [port] departures of lost words with grants
+  struct LostGrants {
+    long departed;
+    unsigned epoch;
+    std::array<Grant, 2> grants;
+  };
+  std::vector<std::vector<LostGrants>> lost_grants_;  // [port] not yet settled
+  void settle_lost_grants();
 
   // verdict
   std::vector<std::string> checks_failed_;

@@ -135,12 +135,14 @@ void Crossbar::check_credits(long slot, unsigned epoch, int capacity, const lps:
         entry.base_consumed = entry.consumed;
         entry.base_arrived = entry.arrived;
         entry.base_returned = returned;
+        entry.base_stranded = entry.stranded;
         entry.reported = 0;
         continue;
       }
       const long in_flight = (entry.consumed - entry.base_consumed) -
                              (entry.arrived - entry.base_arrived) -
-                             (returned - entry.base_returned);
+                             (returned - entry.base_returned) -
+                             (entry.stranded - entry.base_stranded);
       const int unreported = (egress[o].freed(c) - model.egress_seen(o, c)) & 0xFF;
       const long total = model.credit(o, c) + model.credit_returns(o, c) + in_flight +
                          egress[o].queued(c) + unreported;

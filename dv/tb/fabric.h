@@ -64,6 +64,10 @@ class Crossbar {
                     const std::vector<Cell>& cells, std::vector<Egress>& egress,
                     std::vector<std::string>& errors);
 
+  // A granted cell that will never be sent and never be resolved, because
+  // its grant word was lost and its input went down before the status.
+  void strand(int out_port, int tclass) { ++ledger_[out_port][tclass].stranded; }
+
   // Called once per slot after the model step. Every (output, class) in
   // LINK_UP and outside an audit must hold credit + returns gathered +
   // cells in flight + egress cells + freed cells not yet reported = capacity.
@@ -83,6 +87,8 @@ class Crossbar {
     long base_consumed = 0;
     long base_arrived = 0;
     long base_returned = 0;
+    long stranded = 0;            // never sent, never resolved
+    long base_stranded = 0;
     long reported = 0;            // last discrepancy reported
   };
 
