@@ -48,9 +48,9 @@ The findings of the architecture review are listed in the following table.
      - In the first iteration a request of a class without deficit is dropped
        while another requesting weighted class at that output has deficit (section
        8.2).
-     - Case ``class_shares`` (3.000 against 3, equal to the model). On CIOQ2
-       ``class_shares_c8`` measures 2.48, equal to the model, and is a known
-       failure.
+     - Case ``class_shares`` (3.000 against 3, equal to the model). On CIOQ2,
+       where each engine keeps its own deficit counters (row 24),
+       ``class_shares_c8`` measures 3.118, equal to the model.
    * - 3
      - A VOQ of 1,000 cells reports saturated snapshots of 255. With 65 grants
        in flight the image falls to 190, so the VOQ looks empty for part of every
@@ -96,8 +96,8 @@ The findings of the architecture review are listed in the following table.
        ambiguous, the bank is cleared, bring-up waits 64 slots and only positions
        from the marker on are resolved (section 6.4).
      - Case ``link_flap_p8`` (a grant committed in the slot before the down).
-       In CIOQ2 the block does not yet start the audits of departed unresolved
-       grants, see row 20.
+       In CIOQ2 the departed grants are audited through the bank sweep of row
+       20.
    * - 8
      - After a core reset the first cumulative egress count was taken as a
        delta, giving 77 credits for 28 free places, and an unused class never
@@ -240,10 +240,12 @@ The cases found after the first landing are listed in the following table.
        block starts no audit for them, so the credit of a grant whose word never
        reached the card is never returned.
      - High
-     - Open. Reading up to 128 ring positions in the slot of the down needs a
-       ring walk over the following slots, which the specification does not give
-       yet.
-     - Case ``window_loss_c8``, a known failure.
+     - The bank of the input is read row by row as it is cleared, in a row
+       order common to all banks, and every VOQ with *N* > 0 starts an audit of
+       its output and class (section 10.3). This also audits grants that are
+       still in the delay line, which costs throughput but no credit.
+     - Cases ``window_loss_c8``, ``sweep_lost_grant_c8``,
+       ``sweep_overlap_c8`` and ``sweep_delay_line_c8``.
    * - 21
      - A CTRL write with R = 0 was stored, and every port was held down.
      - High
@@ -259,3 +261,74 @@ The cases found after the first landing are listed in the following table.
        released (section 12).
      - Case ``apb_reset_p8`` and the register unit test at three clock
        ratios.
+
+5. Review of the CIOQ2 Changes
+==============================
+
+The changes of rows 20 and 24 and the rule for CREDIT_CFG were reviewed in the
+same way as the architecture, by a reviewer given only the requirements and
+the specification. The findings are listed in the following table. Rows 25 to
+28 are places where the text allowed two readings.
+
+.. list-table:: Review of the CIOQ2 changes
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 23
+     - CREDIT_CFG is common to all outputs. A write that lowers it while one
+       output is in LINK_UP either leaves that output's counters above the new
+       capacity for as long as the link stays up, or clips them and counts a
+       CREDIT error with every cell accounted for.
+     - Medium
+     - CREDIT_CFG is written only while no port is in LINK_UP and no record is
+       left in the delay lines. A write changes only the capacity, and the
+       bring-up audits set every counter from it. A sum of zero is not added
+       (section 10.2).
+     - Case ``credit_capacity_c8``.
+   * - 24
+     - With one deficit counter per output and class charged by both engines,
+       each engine sampled counters that the other had just charged, and quanta
+       1 and 3 gave 1:2.48.
+     - Medium
+     - Each engine keeps its own deficit counters, and the quanta are common
+       (sections 8.1 and 8.4). The service premise in CIOQ2 holds only when it
+       holds for the counters of both engines (section 8.5).
+     - Case ``class_shares_c8`` and the own testbench of lps_match
+       (``test-unit-match``).
+   * - 25
+     - An input goes down in slot *s*. The pairs of that input in
+       m\ :sup:`B`\ :sub:`s-1` could be read as committed before the bank clear
+       and then cancelled, or as dropped.
+     - Low
+     - The queue is emptied and the bank cleared at the start of the window,
+       before engine B validates, so the pairs are dropped (sections 6.4 and
+       9.2).
+     - Cases ``link_flap_p8`` and ``sweep_overlap_c8``, compared with the model
+       in every slot.
+   * - 26
+     - The start points of bring-up audits and of audits from ambiguous
+       resolutions were not stated, only that of sweep audits.
+     - Low
+     - Bring-up audits start in step 1 of the slot and mask
+       m\ :sup:`A`\ :sub:`s`, and ambiguous audits start when the resolution is
+       served (section 10.3).
+     - Cases ``core_reset_c8`` and ``ambiguous_audit_c8``.
+   * - 27
+     - The image read port of an input whose bank is being swept could return
+       the old counts or zero.
+     - Low
+     - It returns zero, and so does every read until the sweep after core reset
+       has ended (section 10.3).
+     - Case ``sweep_lost_grant_c8`` (a read during the sweep) and the VOQ image
+       unit sequence ``reset-read-puffin``.
+   * - 28
+     - Grant and accept pointers could be read as shared by the engines.
+     - Low
+     - Each engine has its own pointers (section 8.3).
+     - The own testbench of lps_match on both engines of cioq8.
+
