@@ -1,0 +1,269 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : line, branch and cover-point coverage report
+# =============================================================================
+import argparse
+import os
+import sys
+
+
+class ReportError(Exception):
+    pass
+
+
+# =============================================================================
+# Input files
+# =============================================================================
+
+def read_info(path):
+    """Return {file: {line: count}} from the DA records of an lcov file."""
+    if not os.path.isfile(path):
+        raise ReportError(f"{path}: missing")
+    files = {}
+    current = None
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.strip()
+            if not line or line.startswith("TN:"):
+                continue
+            try:
+                if line.startswith("SF:"):
+                    current = files.setdefault(os.path.normpath(line[3:]), {})
+                elif line == "end_of_record":
+                    current = None
+                elif line.startswith("DA:"):
+                    fields = line[3:].split(",")
+                    source_line, count = int(fields[0]), int(fields[1])
+                    current[source_line] = current.get(source_line, 0) + count
+                elif line.split(":", 1)[0] in ("BRDA", "LF", "LH", "BRF", "BRH", "FN", "FNDA", "FNF", "FNH"):
+                    continue
+                else:
+                    raise ValueError("unknown record")
+            except (ValueError, TypeError, IndexError) as error:
+                raise ReportError(f"{path}:{number}: cannot parse '{line}' ({error})")
+    if not files:
+        raise ReportError(f"{path}: no source files")
+    return files
+
+
+def read_points(path):
+    """Return the points of a data file summed over instances, as
+    {(type, file, line, column, name): count}."""
+    if not os.path.isfile(path):
+        raise ReportError(f"{path}: missing")
+    points = {}
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        header = handle.readline()
+        if not header.startswith("# SystemC::Coverage"):
+            raise ReportError(f"{path}: not a coverage data file")
+        for number, raw in enumerate(handle, 2):
+            line = raw.rstrip("\n")
+            if not line:
+                continue
+            try:
+                if not line.startswith("C '"):
+                    raise ValueError("no point record")
+                body, count = line[3:].rsplit("' ", 1)
+                keys = {}
+                for item in body.split("\x01"):
+                    if item:
+                        key, value = item.split("\x02", 1)
+                        keys[key] = value
+                key = (keys["t"], os.path.normpath(keys["f"]), int(keys["l"]), keys.get("n", ""), keys.get("o", ""))
+                hits = int(count)
+            except (ValueError, KeyError) as error:
+                raise ReportError(f"{path}:{number}: cannot parse point ({error})")
+            points[key] = points.get(key, 0) + hits
+    return points
+
+
+def read_exclusions(path, root):
+    """Return a list of (file, first, last, reason). The first and last lines
+    of a range must still hold their anchor text, so that an RTL edit that
+    moves the lines is caught instead of excluding other code."""
+    if not os.path.isfile(path):
+        raise ReportError(f"{path}: missing")
+    exclusions = []
+    with open(path, encoding="utf-8") as handle:
+        for number, raw in enumerate(handle, 1):
+            line = raw.rstrip("\n")
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.split("\t")
+            if len(fields) != 5 or not all(field.strip() for field in fields):
+                raise ReportError(f"{path}:{number}: expected file, lines, two anchors and a reason")
+            source, span, first_anchor, last_anchor, reason = fields
+            try:
+                first, _, last = span.partition("-")
+                first = int(first)
+                last = int(last) if last else first
+            except ValueError:
+                raise ReportError(f"{path}:{number}: bad line range '{span}'")
+            source_path = os.path.join(root, source)
+            if not os.path.isfile(source_path):
+                raise ReportError(f"{path}:{number}: {source} not found")
+            with open(source_path, encoding="utf-8") as source_file:
+                text = source_file.read().split("\n")
+            if not 1 <= first <= last <= len(text):
+                raise ReportError(f"{path}:{number}: lines {span} are outside {source}")
+            if first_anchor not in text[first - 1] or last_anchor not in text[last - 1]:
+                raise ReportError(f"{path}:{number}: {source} lines {span} no longer hold their anchors")
+            exclusions.append((os.path.normpath(source), first, last, reason.strip()))
+    return exclusions
+
+
+def check_cases(data_dir, build):
+    """Every listed case of the build must have left its data file."""
+    folder = os.path.join(data_dir, build)
+    listing = os.path.join(folder, "cases.list")
+    if not os.path.isfile(listing):
+        raise ReportError(f"{listing}: missing")
+    with open(listing, encoding="utf-8") as handle:
+        cases = [line.strip() for line in handle if line.strip()]
+    if not cases:
+        raise ReportError(f"{listing}: no cases")
+    missing = [case for case in cases if not os.path.isfile(os.path.join(folder, case + ".dat"))]
+    if missing:
+        raise ReportError(f"{build}: no coverage data from {', '.join(missing)}")
+    left = os.path.join(folder, "left.list")
+    if os.path.isfile(left):
+        with open(left, encoding="utf-8") as handle:
+            for line in handle:
+                if line.strip():
+                    print(f"coverage {build}: left out {line.strip()}")
+    failed = []
+    status = os.path.join(folder, "cases.rc")
+    if os.path.isfile(status):
+        with open(status, encoding="utf-8") as handle:
+            for line in handle:
+                name, _, code = line.strip().partition(" ")
+                if code != "0":
+                    failed.append(f"{name} (exit {code})")
+    return cases, failed
+
+
+# =============================================================================
+# Figures
+# =============================================================================
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:6.1f}" if total else "     -"
+
+
+def excluded(exclusions, source, line):
+    return any(source == e_file and e_first <= line <= e_last for e_file, e_first, e_last, _ in exclusions)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--info", required=True, help="lcov file of the merged data")
+    parser.add_argument("--merged", required=True, help="merged data file of every run")
+    parser.add_argument("--data", required=True, help="folder of the per-run data files")
+    parser.add_argument("--runs", nargs="+", required=True, help="folders of runs under --data")
+    parser.add_argument("--points", nargs="+", required=True, help="BUILD=FILE, merged data of a build")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--rtl", nargs="+", required=True)
+    parser.add_argument("--target", type=float, required=True)
+    args = parser.parse_args()
+
+    try:
+        for folder in args.runs:
+            cases, failed = check_cases(args.data, folder)
+            print(f"coverage {folder}: {len(cases)} runs with data", end="")
+            print(f", failing: {', '.join(failed)}" if failed else "")
+        info = read_info(args.info)
+        merged = read_points(args.merged)
+        exclusions = read_exclusions(args.exclusions, ".")
+        builds, build_points = [], []
+        for item in args.points:
+            build, _, path = item.partition("=")
+            if not path:
+                raise ReportError(f"--points {item}: expected BUILD=FILE")
+            builds.append(build)
+            build_points.append(read_points(path))
+    except ReportError as error:
+        print(f"coverage: {error}")
+        return 1
+
+    # -------------------------------------------------------------------------
+    # Lines and branches per file
+    # -------------------------------------------------------------------------
+    branches = {}
+    for (kind, source, line, column, name), hits in merged.items():
+        if kind == "branch":
+            branches.setdefault(source, {})[(line, column, name)] = hits
+
+    rows = []
+    totals = [0] * 6
+    used = set()
+    for source in sorted(os.path.normpath(path) for path in args.rtl):
+        lines = info.get(source, {})
+        arms = branches.get(source, {})
+        kept_lines = [hits for line, hits in lines.items() if not excluded(exclusions, source, line)]
+        kept_arms = [hits for key, hits in arms.items() if not excluded(exclusions, source, key[0])]
+        figures = [
+            sum(1 for hits in kept_lines if hits > 0), len(kept_lines),
+            sum(1 for hits in kept_arms if hits > 0), len(kept_arms),
+            len(lines) - len(kept_lines), len(arms) - len(kept_arms),
+        ]
+        for e_file, e_first, e_last, _ in exclusions:
+            if e_file == source and any(e_first <= line <= e_last for line in list(lines) + [key[0] for key in arms]):
+                used.add((e_file, e_first, e_last))
+        totals = [total + value for total, value in zip(totals, figures)]
+        rows.append((source, figures, bool(lines or arms)))
+
+    width = max(len(source) for source, _, _ in rows) + 2
+    print()
+    print(f"{'File':<{width}}{'Lines':>13}{'%':>8}{'Branches':>13}{'%':>8}{'Excl. lines':>13}{'Excl. br.':>11}")
+    for source, figures, present in rows:
+        if not present:
+            print(f"{source:<{width}}  no line or branch points")
+            continue
+        line_hit, line_all, branch_hit, branch_all, line_out, branch_out = figures
+        print(f"{source:<{width}}{line_hit:>6}/{line_all:<6}{percent(line_hit, line_all):>8}"
+              f"{branch_hit:>6}/{branch_all:<6}{percent(branch_hit, branch_all):>8}"
+              f"{line_out:>13}{branch_out:>11}")
+    line_hit, line_all, branch_hit, branch_all, line_out, branch_out = totals
+    print(f"{'Total':<{width}}{line_hit:>6}/{line_all:<6}{percent(line_hit, line_all):>8}"
+          f"{branch_hit:>6}/{branch_all:<6}{percent(branch_hit, branch_all):>8}"
+          f"{line_out:>13}{branch_out:>11}")
+
+    print()
+    print("A line is a source line with a line count (DA record of verilator_coverage --write-info).")
+    print("A branch is a point of type branch: one arm of an if or else if, an else, a case item,")
+    print("or one side of a ?: operator inside a procedural block. Instances are merged.")
+    # A miss is printed and not returned, because only a run that cannot
+    # complete fails the target.
+    for kind, hit, count in (("lines", line_hit, line_all), ("branches", branch_hit, branch_all)):
+        share = 100.0 * hit / count if count else 0.0
+        verdict = "met" if share >= args.target else "MISSED"
+        print(f"coverage {kind}: {share:.1f}% against the target of {args.target:.0f}%, {verdict}")
+
+    for e_file, e_first, e_last, reason in exclusions:
+        if (e_file, e_first, e_last) not in used:
+            print(f"coverage: exclusion {e_file}:{e_first}-{e_last} holds no point in this data")
+
+    # -------------------------------------------------------------------------
+    # Cover points
+    # -------------------------------------------------------------------------
+    user = [{key[4]: hits for key, hits in points.items() if key[0] == "user"} for points in build_points]
+    names = sorted({name for points in user for name in points})
+    name_width = max([len(name) for name in names] + [10]) + 2
+    print()
+    print(f"{'Cover point':<{name_width}}" + "".join(f"{build:>10}" for build in builds) + "  Result")
+    missed = 0
+    for name in names:
+        counts = [points.get(name) for points in user]
+        hit = any(counts_hit for counts_hit in counts if counts_hit)
+        missed += 0 if hit else 1
+        cells = "".join(f"{'-' if count is None else count:>10}" for count in counts)
+        print(f"{name:<{name_width}}{cells}  {'hit' if hit else 'NOT HIT'}")
+    if not names:
+        print("coverage: no cover points in the data")
+        return 1
+    print(f"coverage points: {len(names) - missed} of {len(names)} hit")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
