@@ -13,7 +13,8 @@ COV_SV       := $(COV_SRC_DIR)/lps_cover.sv
 COV_CPP      := $(COV_SRC_DIR)/cover_write.cpp
 COV_REPORT   := $(COV_SRC_DIR)/report.py
 COV_EXCLUDE  := $(COV_SRC_DIR)/exclusions.tsv
-COV_DEPS     := $(wildcard rtl/*.sv rtl/*.f dv/tb/* dv/model/*) $(COV_SV) $(COV_CPP)
+COV_RTL      := $(wildcard rtl/*.sv rtl/*.f rtl/*.vlt)
+COV_DEPS     := $(COV_RTL) $(wildcard dv/tb/* dv/model/*) $(COV_SV) $(COV_CPP)
 COV_RUN      := +verilator+rand+reset+2
 VERILATOR_COVERAGE ?= verilator_coverage
 
@@ -58,23 +59,23 @@ $(foreach build,$(COV_BUILDS),$(eval $(call cov_run,$(build))))
 # function is left out because a package function carries no line points.
 COV_UNIT_DIR := $(abspath $(COV_DIR))/unit
 
-$(COV_UNIT_DIR)/ram/ram_tb: $(COV_DEPS)
+$(COV_UNIT_DIR)/ram/ram_tb: $(COV_RTL) $(wildcard dv/unit/ram/*)
 	mkdir -p $(@D)
 	$(VERILATOR) $(UNIT_VFLAGS) --coverage-line -Mdir $(@D) -o ram_tb \
 	  --top-module ram_tb $(UNIT_RAM_SRCS) > $(@D).log 2>&1 || { tail -50 $(@D).log; exit 1; }
 
-$(COV_UNIT_DIR)/csr_%/csr_tb: $(COV_DEPS)
+$(COV_UNIT_DIR)/csr_%/csr_tb: $(COV_RTL) $(wildcard dv/unit/csr/*)
 	mkdir -p $(@D)
 	$(VERILATOR) $(CSR_VFLAGS) --coverage-line -Mdir $(@D) -o csr_tb --top-module csr_tb \
 	  -GENGINES=$(CSR_ENGINES_$*) rtl/lps_lint.vlt $(CSR_SRCS) > $(@D).log 2>&1 || \
 	  { tail -50 $(@D).log; exit 1; }
 
-$(COV_UNIT_DIR)/link/link_rx_tb: $(COV_DEPS)
+$(COV_UNIT_DIR)/link/link_rx_tb: $(COV_RTL) $(wildcard dv/unit/csr/*)
 	mkdir -p $(@D)
 	$(VERILATOR) $(CSR_VFLAGS) --coverage-line -Mdir $(@D) -o link_rx_tb --top-module link_rx_tb \
 	  rtl/lps_lint.vlt $(LINK_SRCS) > $(@D).log 2>&1 || { tail -50 $(@D).log; exit 1; }
 
-$(COV_UNIT_DIR)/voq_%/voq_image_tb: $(COV_DEPS) $(wildcard dv/unit/voq_image/*)
+$(COV_UNIT_DIR)/voq_%/voq_image_tb: $(COV_RTL) $(wildcard dv/unit/voq_image/*)
 	mkdir -p $(@D)
 	$(VERILATOR) $(VOQ_VFLAGS) --coverage-line -Mdir $(@D) -o voq_image_tb \
 	  --top-module voq_image_tb -GENGINES=$(VOQ_ENGINES_$*) rtl/lps_lint.vlt $(VOQ_SRCS) \

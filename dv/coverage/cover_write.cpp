@@ -16,10 +16,6 @@ VerilatedContext* scope_context() {
 
 }  // namespace
 
-// Counts taken before the first reset come from random initial state and are
-// dropped, so that logic is not covered by values that no reset produced.
-extern "C" void lps_cover_clear() { scope_context()->coveragep()->zero(); }
-
 // The testbench main never writes coverage, so the final block of the cover
 // module calls this. A case with an error-free reference run holds two
 // contexts, and the second one writes NAME.1.dat next to NAME.dat.

@@ -41,18 +41,7 @@ module lps_cover
     input lps_img_rd_rsp_t                                          img_rd_rsp
 );
 
-  import "DPI-C" context function void lps_cover_clear();
   import "DPI-C" context function void lps_cover_write();
-
-  // first clock edge in reset, once per run
-  bit cleared = 1'b0;
-
-  always @(posedge clk) begin
-    if (!rst_n && !cleared) begin
-      lps_cover_clear();
-      cleared <= 1'b1;
-    end
-  end
 
   final lps_cover_write();
 
