@@ -131,14 +131,17 @@ def check_cases(data_dir, build):
             for line in handle:
                 if line.strip():
                     print(f"coverage {build}: left out {line.strip()}")
-    failed = []
     status = os.path.join(folder, "cases.rc")
-    if os.path.isfile(status):
-        with open(status, encoding="utf-8") as handle:
-            for line in handle:
-                name, _, code = line.strip().partition(" ")
-                if code != "0":
-                    failed.append(f"{name} (exit {code})")
+    if not os.path.isfile(status):
+        raise ReportError(f"{status}: missing")
+    codes = {}
+    with open(status, encoding="utf-8") as handle:
+        for line in handle:
+            name, _, code = line.strip().partition(" ")
+            codes[name] = code
+    if set(codes) != set(cases):
+        raise ReportError(f"{status}: does not list the runs of {listing}")
+    failed = [f"{name} (exit {code})" for name, code in sorted(codes.items()) if code != "0"]
     return cases, failed
 
 
