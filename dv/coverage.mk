@@ -117,14 +117,17 @@ coverage-unit: $(COV_UNIT_BINS)
 # -----------------------------------------------------------------------------
 
 # The merge is by source line, so the unit runs add to the top-level figures.
-# Cover points are reported per build from the top-level data only.
+# Cover points are reported per build from the top-level data only. The
+# counts taken at the start of reset (*.start) give the second set of totals.
 coverage: $(addprefix coverage-top-,$(COV_BUILDS)) coverage-unit
 	$(foreach build,$(COV_BUILDS),$(VERILATOR_COVERAGE) --write $(COV_DIR)/$(build).dat \
 	  $$(ls $(COV_DATA)/$(build)/*.dat) &&) true
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/all.dat $(COV_BUILDS:%=$(COV_DIR)/%.dat) \
 	  $$(ls $(COV_DATA)/unit/*.dat)
+	$(VERILATOR_COVERAGE) --write $(COV_DIR)/start.dat $$(ls $(COV_BUILDS:%=$(COV_DATA)/%/*.start))
 	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/all.info $(COV_DIR)/all.dat
 	python3 $(COV_REPORT) --info $(COV_DIR)/all.info --merged $(COV_DIR)/all.dat \
+	  --start $(COV_DIR)/start.dat \
 	  --data $(COV_DATA) --runs $(COV_BUILDS) unit \
 	  --points $(foreach build,$(COV_BUILDS),$(build)=$(COV_DIR)/$(build).dat) \
 	  --exclusions $(COV_EXCLUDE) --rtl $(sort $(wildcard rtl/*.sv)) --target $(COV_TARGET) \

@@ -14,7 +14,25 @@ VerilatedContext* scope_context() {
   return scope->contextp();
 }
 
+// NAME.dat becomes NAME.N.EXTENSION for the N-th run of the process
+std::string run_file(VerilatedContext* context, int run, const std::string& extension) {
+  std::string name = context->coverageFilename();
+  const std::string::size_type dot = name.rfind(".dat");
+  if (dot != std::string::npos) name.erase(dot);
+  if (run > 0) name += "." + std::to_string(run);
+  return name + extension;
+}
+
 }  // namespace
+
+// Counts at the first clock edge in reset, which the report subtracts to
+// show what happened after reset. Verilator counts many combinational blocks
+// only in the first evaluation, made from the random initial state.
+extern "C" void lps_cover_mark() {
+  static int marked = 0;
+  VerilatedContext* context = scope_context();
+  context->coveragep()->write(run_file(context, marked++, ".start"));
+}
 
 // The testbench main never writes coverage, so the final block of the cover
 // module calls this. A case with an error-free reference run holds two
@@ -22,15 +40,5 @@ VerilatedContext* scope_context() {
 extern "C" void lps_cover_write() {
   static int written = 0;
   VerilatedContext* context = scope_context();
-
-  std::string name = context->coverageFilename();
-  if (written > 0) {
-    const std::string::size_type dot = name.rfind(".dat");
-    const std::string suffix = "." + std::to_string(written);
-    if (dot == std::string::npos) name += suffix;
-    else name.insert(dot, suffix);
-  }
-  ++written;
-
-  context->coveragep()->write(name);
+  context->coveragep()->write(run_file(context, written++, ".dat"));
 }

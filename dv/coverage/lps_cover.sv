@@ -41,7 +41,18 @@ module lps_cover
     input lps_img_rd_rsp_t                                          img_rd_rsp
 );
 
+  import "DPI-C" context function void lps_cover_mark();
   import "DPI-C" context function void lps_cover_write();
+
+  // first clock edge in reset, once per run
+  bit marked = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n && !marked) begin
+      lps_cover_mark();
+      marked <= 1'b1;
+    end
+  end
 
   final lps_cover_write();
 

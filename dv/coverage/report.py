@@ -46,9 +46,10 @@ def read_info(path):
     return files
 
 
-def read_points(path):
+def read_points(path, spans=None):
     """Return the points of a data file summed over instances, as
-    {(type, file, line, column, name): count}."""
+    {(type, file, line, column, name): count}. The source lines that each
+    point names (its S field) are added to spans when given."""
     if not os.path.isfile(path):
         raise ReportError(f"{path}: missing")
     points = {}
@@ -74,7 +75,19 @@ def read_points(path):
             except (ValueError, KeyError) as error:
                 raise ReportError(f"{path}:{number}: cannot parse point ({error})")
             points[key] = points.get(key, 0) + hits
+            if spans is not None:
+                spans.setdefault(key, set()).update(span_lines(keys.get("S", "")))
     return points
+
+
+def span_lines(text):
+    """Lines of an S field such as 127-129,131."""
+    lines = []
+    for part in text.split(","):
+        if part:
+            first, _, last = part.partition("-")
+            lines.extend(range(int(first), int(last or first) + 1))
+    return lines
 
 
 def read_exclusions(path, root):
@@ -125,6 +138,10 @@ def check_cases(data_dir, build):
     missing = [case for case in cases if not os.path.isfile(os.path.join(folder, case + ".dat"))]
     if missing:
         raise ReportError(f"{build}: no coverage data from {', '.join(missing)}")
+    if any(name.endswith(".start") for name in os.listdir(folder)):
+        missing = [case for case in cases if not os.path.isfile(os.path.join(folder, case + ".start"))]
+        if missing:
+            raise ReportError(f"{build}: no counts at reset from {', '.join(missing)}")
     left = os.path.join(folder, "left.list")
     if os.path.isfile(left):
         with open(left, encoding="utf-8") as handle:
@@ -161,6 +178,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--info", required=True, help="lcov file of the merged data")
     parser.add_argument("--merged", required=True, help="merged data file of every run")
+    parser.add_argument("--start", required=True, help="merged data file of the counts at reset")
     parser.add_argument("--data", required=True, help="folder of the per-run data files")
     parser.add_argument("--runs", nargs="+", required=True, help="folders of runs under --data")
     parser.add_argument("--points", nargs="+", required=True, help="BUILD=FILE, merged data of a build")
@@ -175,7 +193,9 @@ def main():
             print(f"coverage {folder}: {len(cases)} runs with data", end="")
             print(f", failing: {', '.join(failed)}" if failed else "")
         info = read_info(args.info)
-        merged = read_points(args.merged)
+        spans = {}
+        merged = read_points(args.merged, spans)
+        start = read_points(args.start)
         exclusions = read_exclusions(args.exclusions, ".")
         builds, build_points = [], []
         for item in args.points:
@@ -192,22 +212,28 @@ def main():
     # Lines and branches per file
     # -------------------------------------------------------------------------
     branches = {}
-    for (kind, source, line, column, name), hits in merged.items():
+    later = set()
+    for key, hits in merged.items():
+        kind, source, line, column, name = key
         if kind == "branch":
-            branches.setdefault(source, {})[(line, column, name)] = hits
+            branches.setdefault(source, {})[(line, column, name)] = (hits, hits - start.get(key, 0))
+        if kind in ("line", "branch") and hits > start.get(key, 0):
+            later.update((source, span_line) for span_line in spans.get(key, ()))
 
     rows = []
-    totals = [0] * 6
+    totals = [0] * 10
     used = set()
     for source in sorted(os.path.normpath(path) for path in args.rtl):
-        lines = info.get(source, {})
+        lines = {line: (hits, int((source, line) in later)) for line, hits in info.get(source, {}).items()}
         arms = branches.get(source, {})
         kept_lines = [hits for line, hits in lines.items() if not excluded(exclusions, source, line)]
         kept_arms = [hits for key, hits in arms.items() if not excluded(exclusions, source, key[0])]
         figures = [
-            sum(1 for hits in kept_lines if hits > 0), len(kept_lines),
-            sum(1 for hits in kept_arms if hits > 0), len(kept_arms),
+            sum(1 for hits in kept_lines if hits[0] > 0), len(kept_lines),
+            sum(1 for hits in kept_arms if hits[0] > 0), len(kept_arms),
             len(lines) - len(kept_lines), len(arms) - len(kept_arms),
+            sum(1 for hits in kept_lines if hits[1] > 0), len(kept_lines),
+            sum(1 for hits in kept_arms if hits[1] > 0), len(kept_arms),
         ]
         for e_file, e_first, e_last, _ in exclusions:
             if e_file == source and any(e_first <= line <= e_last for line in list(lines) + [key[0] for key in arms]):
@@ -215,32 +241,44 @@ def main():
         totals = [total + value for total, value in zip(totals, figures)]
         rows.append((source, figures, bool(lines or arms)))
 
+    def cells(figures):
+        line_hit, line_all, branch_hit, branch_all, line_out, branch_out = figures[:6]
+        after_lines, _, after_branches, _ = figures[6:]
+        return (f"{line_hit:>6}/{line_all:<6}{percent(line_hit, line_all):>7}"
+                f"{branch_hit:>6}/{branch_all:<6}{percent(branch_hit, branch_all):>7}"
+                f"{line_out:>7}{branch_out:>6}"
+                f"{percent(after_lines, line_all):>9}{percent(after_branches, branch_all):>9}")
+
     width = max(len(source) for source, _, _ in rows) + 2
     print()
-    print(f"{'File':<{width}}{'Lines':>13}{'%':>8}{'Branches':>13}{'%':>8}{'Excl. lines':>13}{'Excl. br.':>11}")
+    print(f"{'':<{width}}{'':>46}{'Excluded':>13}{'After reset':>18}")
+    print(f"{'File':<{width}}{'Lines':>13}{'%':>7}{'Branches':>13}{'%':>7}{'Lines':>7}{'Br.':>6}"
+          f"{'Lines %':>9}{'Br. %':>9}")
     for source, figures, present in rows:
         if not present:
             print(f"{source:<{width}}  no line or branch points")
             continue
-        line_hit, line_all, branch_hit, branch_all, line_out, branch_out = figures
-        print(f"{source:<{width}}{line_hit:>6}/{line_all:<6}{percent(line_hit, line_all):>8}"
-              f"{branch_hit:>6}/{branch_all:<6}{percent(branch_hit, branch_all):>8}"
-              f"{line_out:>13}{branch_out:>11}")
-    line_hit, line_all, branch_hit, branch_all, line_out, branch_out = totals
-    print(f"{'Total':<{width}}{line_hit:>6}/{line_all:<6}{percent(line_hit, line_all):>8}"
-          f"{branch_hit:>6}/{branch_all:<6}{percent(branch_hit, branch_all):>8}"
-          f"{line_out:>13}{branch_out:>11}")
+        print(f"{source:<{width}}{cells(figures)}")
+    print(f"{'Total':<{width}}{cells(totals)}")
 
     print()
     print("A line is a source line with a line count (DA record of verilator_coverage --write-info).")
     print("A branch is a point of type branch: one arm of an if or else if, an else, a case item,")
     print("or one side of a ?: operator inside a procedural block. Instances are merged.")
+    print("After reset leaves out the counts that the top-level runs had at their first clock")
+    print("edge in reset, which come from the evaluation of the random initial state. A line")
+    print("then counts when a point that names it in its line span gained a count.")
+
     # A miss is printed and not returned, because only a run that cannot
     # complete fails the target.
-    for kind, hit, count in (("lines", line_hit, line_all), ("branches", branch_hit, branch_all)):
+    line_all, branch_all = totals[1], totals[3]
+    for kind, hit, count in (("lines", totals[0], line_all), ("branches", totals[2], branch_all),
+                             ("lines after reset", totals[6], line_all),
+                             ("branches after reset", totals[8], branch_all)):
         share = 100.0 * hit / count if count else 0.0
         verdict = "met" if share >= args.target else "MISSED"
-        print(f"coverage {kind}: {share:.1f}% against the target of {args.target:.0f}%, {verdict}")
+        print(f"coverage {kind}: {share:.1f}% ({hit} of {count}) against the target of "
+              f"{args.target:.0f}%, {verdict}")
 
     for e_file, e_first, e_last, reason in exclusions:
         if (e_file, e_first, e_last) not in used:
