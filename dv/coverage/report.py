@@ -264,7 +264,7 @@ def main():
     print()
     print("A line is a source line with a line count (DA record of verilator_coverage --write-info).")
     print("A branch is a point of type branch: one arm of an if or else if, an else, a case item,")
-    print("or one side of a ?: operator inside a procedural block. Instances are merged.")
+    print("or one side of a ?: operator. Instances and runs are merged.")
     print("After reset leaves out the counts that the top-level runs had at their first clock")
     print("edge in reset, which come from the evaluation of the random initial state. A line")
     print("then counts when a point that names it in its line span gained a count.")
