@@ -129,6 +129,7 @@ class Model {
   // as (input, output, class), for invariant checks
   struct Grant { int engine, in_port, out_port, tclass; };
   const std::vector<Grant>& last_commits() const;
+  long validation_drops(int engine) const;      // accepted pairs not committed, cumulative
 
   // Register view
   bool r_pending() const;                       // CTRL.r_pending
@@ -145,7 +146,7 @@ class Model {
   void clear_irq(uint32_t bits);                // write one to clear
 
   // Scheduler state
-  int deficit(int out_port, int tclass) const;
+  int deficit(int engine, int out_port, int tclass) const;
   int grant_pointer(int engine, int out_port) const;
   int accept_pointer(int engine, int in_port) const;
   int queue_words(int in_port) const;           // operation queue occupancy
