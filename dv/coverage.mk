@@ -22,7 +22,6 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # flags and case lists are named only inside recipes.
 
 .PHONY: coverage coverage-unit $(addprefix coverage-top-,$(COV_BUILDS))
-TEST_TARGETS += coverage
 
 # -----------------------------------------------------------------------------
 # Top-level testbenches
