@@ -698,6 +698,39 @@ module csr_tb #(
     check_all_registers("after core reset");
   endtask
 
+  // The bus is left idle until the previous handshake has returned to rest, so
+  // that the read below is taken by the core side and then waits for its
+  // answer when the core reset arrives.
+  task automatic test_core_reset_waiting_access();
+    apb_idle();
+    repeat (8) @(posedge clk);
+    repeat (4) @(posedge pclk);
+
+    apb_setup(1'b0, port_addr(random_below(P), OFFSET_PORT_STATUS), '0, 4'b0000);
+    @(posedge pclk);
+    #1;
+    penable = 1'b1;
+    #(CLK_HALF / 3);
+    rst_n = 1'b0;
+    access_waits = 0;
+    forever begin
+      @(posedge pclk);
+      if (pready) break;
+      access_waits++;
+      if (access_waits == WAIT_LIMIT) break;
+    end
+    check("core reset under a waiting read pslverr", 32'(pslverr), 1);
+    check("core reset under a waiting read completes at once", 32'(access_waits <= 1), 1);
+    #1;
+    apb_idle();
+
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    expect_reset_values();
+    repeat (2) @(posedge pclk);
+    read_check(ADDR_CTRL, expected_ctrl | {15'd0, rtt_pending, 16'd0});
+  endtask
+
   // The setup sampled on the first pclk edge after the release still sees the
   // core in reset. The access after it is the first one after the clear.
   task automatic test_core_reset_release();
@@ -830,6 +863,7 @@ module csr_tb #(
       test_image_read();
       test_unmapped();
       test_core_reset_mid_access();
+      test_core_reset_waiting_access();
       test_core_reset_release();
       test_apb_reset_mid_access();
       test_apb_reset_idle();
