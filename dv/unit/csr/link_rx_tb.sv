@@ -392,6 +392,31 @@ module link_rx_tb;
     check("SEQ events of the silent slots", count_seq, down_slot - last_good);
   endtask
 
+  // At r = 0 the position after each word has not departed yet, so its age
+  // reads 255 and must never count as stale.
+  task automatic test_zero_rtt();
+    int unsigned up_slot;
+    int unsigned words_dropped;
+
+    rtt_max = RTT_W'(ALIGN_R);
+    start(0);
+    bring_up(300, up_slot);
+    check("up at r 0", slot_link.up, 1);
+    check("r 0", slot_link.rtt, 0);
+    check("delay at r 0", slot_link.delay, ALIGN_R);
+
+    clear_counts();
+    words_dropped = 0;
+    for (int n = 0; n < 2 * AGE_LIMIT + 20; n++) begin
+      run_slot(WORD_GOOD);
+      if (!slot_ops.valid) words_dropped++;
+    end
+    check("still up at r 0", slot_link.up, 1);
+    check("words dropped at r 0", words_dropped, 0);
+    check("FORCED_DOWN events at r 0", count_forced, 0);
+    check("LINK_DOWN events at r 0", count_down, 0);
+  endtask
+
   // r above R, and r below R - 63
   task automatic test_rtt_error(input int unsigned align, input int unsigned rtt);
     int unsigned up_slot;
@@ -458,6 +483,7 @@ module link_rx_tb;
     test_rtt_error(ALIGN_R, ALIGN_R + 10);
     test_rtt_error(64, 0);
     test_force_down();
+    test_zero_rtt();
 
     $display("link_rx: %0d checks passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) begin
