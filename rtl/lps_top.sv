@@ -4,6 +4,7 @@
 
 module lps_top
   import lps_pkg::*;
+  import lps_voq_pkg::lps_sweep_t;
 #(
     parameter lps_cfg_t CFG = LPS_CFG_IQ64,
     localparam int unsigned P = CFG.ports,
@@ -74,6 +75,7 @@ module lps_top
 
   logic             [    P-1:0][P-1:0][       C-1:0] nonempty;
   lps_res_evt_t     [    P-1:0]                      res_evt;
+  lps_sweep_t                                        sweep;
   lps_ring_wr_t     [    P-1:0]                      ring_wr;
   lps_img_rd_req_t                                   img_rd_req;
   lps_img_rd_rsp_t                                   img_rd_rsp;
@@ -87,6 +89,7 @@ module lps_top
   lps_grant_t       [    E-1:0][P-1:0]               accept;
   lps_grant_t       [    E-1:0][P-1:0]               commit;
   lps_xbar_t        [    E-1:0][P-1:0]               commit_xbar;
+  logic             [    E-1:0][P-1:0][ CLASS_W-1:0] commit_class;
   logic             [    E-1:0]                      commit_strobe;
 
   lps_grant_t       [    E-1:0][P-1:0]               tx_rec;
@@ -153,6 +156,7 @@ module lps_top
       .commit    (commit),
       .nonempty  (nonempty),
       .res_evt   (res_evt),
+      .sweep     (sweep),
       .img_rd_req(img_rd_req),
       .img_rd_rsp(img_rd_rsp)
   );
@@ -173,6 +177,7 @@ module lps_top
       .commit_xbar(commit_xbar),
       .res_evt    (res_evt),
       .cancelled  (cancelled),
+      .sweep      (sweep),
       .class_ok   (class_ok),
       .credit_ok  (credit_ok),
       .credit     (credit),
@@ -191,18 +196,19 @@ module lps_top
   lps_req #(
       .CFG(CFG)
   ) u_req (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .phase     (phase),
-      .global_cfg(global_cfg),
-      .port_cfg  (port_cfg),
-      .link      (link),
-      .nonempty  (nonempty),
-      .class_ok  (class_ok),
-      .commit    (commit),
-      .req_full  (req_full),
-      .req_first (req_first),
-      .req_class (req_class)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .phase       (phase),
+      .global_cfg  (global_cfg),
+      .port_cfg    (port_cfg),
+      .link        (link),
+      .nonempty    (nonempty),
+      .class_ok    (class_ok),
+      .commit_xbar (commit_xbar),
+      .commit_class(commit_class),
+      .req_full    (req_full),
+      .req_first   (req_first),
+      .req_class   (req_class)
   );
 
   for (genvar e = 0; e < E; e++) begin : g_engine
@@ -222,6 +228,7 @@ module lps_top
         .accept       (accept[e]),
         .commit       (commit[e]),
         .commit_xbar  (commit_xbar[e]),
+        .commit_class (commit_class[e]),
         .commit_strobe(commit_strobe[e])
     );
   end
