@@ -10,6 +10,10 @@ product files are never touched. A mutant is killed when its case fails, the
 testbench cycle watchdog included. A build error or a wall-clock time-out is
 reported as such and is no kill. A mutant listed in known.tsv that survives is
 reported with its reason and does not fail the run.
+
+A row whose test is ``eqy`` is not simulated. Its unit is proved equivalent to
+the mutated copy by eqy instead, and a proof that fails or does not finish
+fails the run.
 """
 import argparse
 import concurrent.futures
@@ -19,11 +23,20 @@ import pathlib
 import re
 import shutil
 import subprocess
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 KNOWN = ROOT / "dv/mutants/known.tsv"
 COPIED = ["Makefile", "rtl", "dv", "sw"]
+# Configurations of the equivalence proofs. The flow proves each row in a
+# small configuration where its line is live, and --wide adds the 8-port test
+# configurations. lps_credit keeps its counters only with two engines.
+PROOF_FLOW = {"lps_credit": ["LPS_CFG_CIOQ8"]}
+PROOF_FLOW_DEFAULT = ["LPS_CFG_FORMAL"]
+PROOF_WIDE = {"lps_credit": []}
+PROOF_WIDE_DEFAULT = ["LPS_CFG_IQ8", "LPS_CFG_CIOQ8"]
+
 # commit whose RTL each draw read, by the first row id of the draw
 DRAWS = [(1, "f63e6de783593566c68d3444cd8022de8e5c9644"),
          (31, "14b525c95a9d52d4db46624468068ee257c3839b"),
@@ -117,7 +130,44 @@ def run_unit(row, tree, work, minutes):
     return "killed" if test.returncode != 0 else "survived"
 
 
-def run(row, work, minutes):
+def proof_script(module, config, rtl):
+    files = " ".join(str(rtl / pathlib.Path(name).name) for name in proof_sources())
+    return (f"read_slang -D SYNTHESIS {files} --top {module} -G CFG=lps_pkg::{config}\n"
+            f"prep -flatten -top {module}\n"
+            "memory_map\n"
+            "opt_clean\n")
+
+
+def proof_sources():
+    listed = (ROOT / "rtl/lps_cioq2.f").read_text().split()
+    return [name for name in listed if not name.endswith("_top.sv")]
+
+
+def prove(row, tree, configs, minutes):
+    """Prove the unit of the row equal to its mutated copy in each configuration."""
+    if not shutil.which("eqy"):
+        return "no-eqy"
+    module = pathlib.Path(row["file"]).stem
+    for config in configs:
+        name = f"eqy_{config.lower()}"
+        spec = tree.parent / f"{name}.eqy"
+        spec.write_text(
+            "[gold]\n" + proof_script(module, config, ROOT / "rtl") + "\n"
+            "[gate]\n" + proof_script(module, config, tree / "rtl") + "\n"
+            "[strategy sat]\nuse sat\ndepth 5\n")
+        try:
+            proof = subprocess.run(["eqy", "-f", "-j", "2", "-d", name, spec.name],
+                                   cwd=tree.parent, capture_output=True, text=True,
+                                   timeout=minutes * 60)
+        except subprocess.TimeoutExpired:
+            return f"timeout in {config}"
+        (tree.parent / f"{name}.log").write_text(proof.stdout + proof.stderr)
+        if proof.returncode != 0 or "Successfully proved designs equivalent" not in proof.stdout:
+            return f"not-proved in {config}"
+    return "proved"
+
+
+def run(row, work, minutes, wide=False):
     tree = work / row["id"] / "tree"
     shutil.rmtree(tree.parent, ignore_errors=True)
     tree.mkdir(parents=True)
@@ -129,6 +179,13 @@ def run(row, work, minutes):
             shutil.copy2(source, tree / name)
     if not apply(tree, row):
         return "line-gone"
+
+    if row["test"] == "eqy":
+        configs = list(PROOF_FLOW.get(row["unit"], PROOF_FLOW_DEFAULT))
+        if wide:
+            configs += [config for config in PROOF_WIDE.get(row["unit"], PROOF_WIDE_DEFAULT)
+                        if config not in configs]
+        return prove(row, tree, configs, minutes)
 
     if row["test"].startswith("test-unit-"):
         return run_unit(row, tree, work, minutes)
@@ -162,34 +219,47 @@ def main():
     parser.add_argument("--work", default=str(ROOT / "build/mutants"))
     parser.add_argument("--minutes", type=int, default=20)
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--test", help="run the selected rows against this test instead")
+    parser.add_argument("--wide", action="store_true",
+                        help="prove the eqy rows in the 8-port test configurations too")
     args = parser.parse_args()
 
     rows = [row for row in read_tsv(TABLE) if (not args.ids or row["id"] in args.ids)
             and (not args.unit or row["unit"] in args.unit)]
     if not rows:
         raise SystemExit("mutants: no rows selected")
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
     known = {row["id"]: row for row in read_tsv(KNOWN)} if KNOWN.exists() else {}
+
+    def timed(row):
+        start = time.monotonic()
+        result = run(row, work, args.minutes, args.wide)
+        return result, time.monotonic() - start
 
     work = pathlib.Path(args.work)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = dict(zip([row["id"] for row in rows],
-                           pool.map(lambda row: run(row, work, args.minutes), rows)))
+        outcomes = dict(zip([row["id"] for row in rows], pool.map(timed, rows)))
+    results = {name: result for name, (result, _) in outcomes.items()}
 
     failed = 0
     for row in rows:
         result = results[row["id"]]
         note = ""
-        if result != "killed":
+        if result not in ("killed", "proved"):
             entry = known.get(row["id"])
             if result == "survived" and entry:
                 note = f" (known, {entry['status']}: {entry['reason']})"
             else:
                 failed += 1
-        print(f"{row['id']} {row['unit']:14} {row['test']:24} {result}{note}", flush=True)
+        seconds = outcomes[row["id"]][1]
+        print(f"{row['id']} {row['unit']:14} {row['test']:24} {seconds:6.0f} s  {result}{note}",
+              flush=True)
 
     killed = sum(result == "killed" for result in results.values())
-    print(f"mutants: {killed} killed, {len(rows) - killed - failed} known survivors, "
-          f"{failed} failed")
+    proved = sum(result == "proved" for result in results.values())
+    print(f"mutants: {killed} killed, {proved} proved equivalent, "
+          f"{len(rows) - killed - proved - failed} known survivors, {failed} failed")
     raise SystemExit(0 if failed == 0 else 1)
 
 
