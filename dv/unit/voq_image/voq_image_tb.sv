@@ -54,6 +54,7 @@ module voq_image_tb
   lps_grant_t      [      E-1:0][P-1:0]        commit;
   logic            [      P-1:0][P-1:0][C-1:0] nonempty;
   lps_res_evt_t    [      P-1:0]               res_evt;
+  lps_voq_pkg::lps_sweep_t                     sweep;
   lps_img_rd_req_t                             img_rd_req;
   lps_img_rd_rsp_t                             img_rd_rsp;
 
@@ -76,6 +77,7 @@ module voq_image_tb
       .commit    (commit),
       .nonempty  (nonempty),
       .res_evt   (res_evt),
+      .sweep     (sweep),
       .img_rd_req(img_rd_req),
       .img_rd_rsp(img_rd_rsp)
   );
@@ -935,7 +937,7 @@ module voq_image_tb
   endfunction
 
   function automatic void observe_cycle(input int unsigned ph);
-    // image read answers
+    // image read answers, exactly one per request
     if (read_busy && !read_landed) begin
       read_age++;
       if (img_rd_rsp.valid) begin
@@ -945,6 +947,9 @@ module voq_image_tb
         mismatch("image read timeout", read_port, read_voq, 1, 0);
         read_busy = 1'b0;
       end
+    end else begin
+      checks++;
+      if (img_rd_rsp.valid) mismatch("image read answer without a request", read_port, read_voq, 0, 1);
     end
 
     // queue full seen by the next word
