@@ -122,9 +122,11 @@ def run_unit(row, tree, work, minutes):
     except subprocess.TimeoutExpired:
         return "timeout"
     (tree.parent / "test.log").write_text(test.stdout + test.stderr)
-    # Verilator and compiler errors carry a column, assertion failures do not
+    # Verilator and compiler errors carry a column, assertion failures do not.
+    # A warning stops Verilator too, and then it exits with a count.
     output = test.stdout + test.stderr
-    if re.search(r"^%Error[-\w]*: \S+:\d+:\d+:", output, re.MULTILINE) or ": error: " in output:
+    if (re.search(r"^%Error[-\w]*: \S+:\d+:\d+:", output, re.MULTILINE) or ": error: " in output
+            or "%Error: Exiting due to" in output):
         return "no-build"
     shutil.rmtree(tree / "build", ignore_errors=True)
     return "killed" if test.returncode != 0 else "survived"
