@@ -1,0 +1,43 @@
+# =============================================================================
+# lps_formal.sby : proofs of matching, count safety and service bound
+# =============================================================================
+
+# All four tasks are unbounded proofs of the 4-port, 2-class configuration.
+# A failed, undecided or timed-out task fails make formal.
+[tasks]
+one_to_one
+count_safety
+diagonal
+service_bound
+
+[options]
+mode prove
+timeout 600
+diagonal: depth 12
+service_bound: depth 20
+
+[engines]
+one_to_one: abc pdr
+count_safety: abc pdr
+diagonal: smtbmc yices
+service_bound: smtbmc yices
+
+[script]
+one_to_one: read_slang -DFORMAL -DSYNTHESIS -G MASK_PER_SLOT=0 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+count_safety: read_slang -DFORMAL -DSYNTHESIS -G MASK_PER_SLOT=0 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+diagonal: read_slang -DFORMAL -DSYNTHESIS lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+service_bound: read_slang -DFORMAL -DSYNTHESIS lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+prep -top lps_formal_harness
+one_to_one: chformal -assert -remove lps_formal_harness/a_count_safety lps_formal_harness/a_diagonal_grant lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
+count_safety: chformal -assert -remove lps_formal_harness/a_one_to_one lps_formal_harness/a_diagonal_grant lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
+diagonal: chformal -assert -remove lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
+# The diagonal grant is proved by its own task and taken as given here.
+service_bound: chformal -assert -remove lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety
+service_bound: chformal -assert -assert2assume lps_formal_harness/a_diagonal_grant
+
+[files]
+../../rtl/lps_pkg.sv
+../../rtl/lps_rr_arb.sv
+../../rtl/lps_req.sv
+../../rtl/lps_match.sv
+lps_formal_harness.sv
