@@ -29,10 +29,10 @@ diagonal: read_slang -DFORMAL -DSYNTHESIS lps_pkg.sv lps_rr_arb.sv lps_req.sv lp
 service_bound: read_slang -DFORMAL -DSYNTHESIS lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
 prep -top lps_formal_harness
 one_to_one: chformal -assert -remove lps_formal_harness/a_count_safety lps_formal_harness/a_diagonal_grant lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
-count_safety: chformal -assert -remove lps_formal_harness/a_one_to_one lps_formal_harness/a_diagonal_grant lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
-diagonal: chformal -assert -remove lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
+count_safety: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_diagonal_grant lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
+diagonal: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
 # The diagonal grant is proved by its own task and taken as given here.
-service_bound: chformal -assert -remove lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety
+service_bound: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety
 service_bound: chformal -assert -assert2assume lps_formal_harness/a_diagonal_grant
 
 [files]

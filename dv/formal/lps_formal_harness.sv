@@ -378,21 +378,22 @@ module lps_formal_harness
   // Properties, immediate form
   // ===========================================================================
 
+  logic commit_form_ok;
   logic one_to_one_ok;
   logic count_safe_ok;
   logic service_ok;
   logic diagonal_ok;
 
   always_comb begin
-    one_to_one_ok = 1'b1;
+    commit_form_ok = 1'b1;
+    one_to_one_ok  = 1'b1;
     for (int e = 0; e < E; e++) begin
-      if (commit_strobe[e] && phase != (e == 0 ? PH_COMMIT_A : PH_COMMIT_B)) one_to_one_ok = 1'b0;
+      if (commit_strobe[e] && phase != (e == 0 ? PH_COMMIT_A : PH_COMMIT_B)) commit_form_ok = 1'b0;
       for (int i = 0; i < P; i++) begin
-        if (commit[e][i].valid && (commit[e][i].out_port >= PORT_W'(P) ||
+        if (commit[e][i].valid && (!commit_strobe[e] || commit[e][i] != accept[e][i] ||
+                                   commit[e][i].out_port >= PORT_W'(P) ||
                                    commit[e][i].tclass >= CLASS_W'(C)))
-          one_to_one_ok = 1'b0;
-        if (commit[e][i].valid && (!commit_strobe[e] || commit[e][i] != accept[e][i]))
-          one_to_one_ok = 1'b0;
+          commit_form_ok = 1'b0;
         for (int j = i + 1; j < P; j++) begin
           if (commit[e][i].valid && commit[e][j].valid &&
               commit[e][i].out_port == commit[e][j].out_port)
@@ -420,7 +421,7 @@ module lps_formal_harness
     for (int i = 0; i < P; i++) begin
       for (int o = 0; o < P; o++) begin
         for (int c = 0; c < C; c++) begin
-          if (committed[i][o][c] && !nonempty[i][o][c]) count_safe_ok = 1'b0;
+          if (committed[i][o][c] && count[i][o][c] == '0) count_safe_ok = 1'b0;
         end
       end
     end
@@ -428,6 +429,7 @@ module lps_formal_harness
 
   always_comb begin
     if (rst_n) begin
+      a_commit_form : assert (commit_form_ok);
       a_one_to_one : assert (one_to_one_ok);
       a_count_safety : assert (count_safe_ok);
       a_diagonal_grant : assert (diagonal_ok);
@@ -480,7 +482,7 @@ module lps_formal_harness
       for (genvar c = 0; c < C; c++) begin : g_sva_class
         p_count_safety :
         assert property (@(posedge clk) disable iff (!rst_n)
-          committed[i][o][c] |-> nonempty[i][o][c]);
+          committed[i][o][c] |-> count[i][o][c] != '0);
 
         p_commit_effect :
         assert property (@(posedge clk) disable iff (!rst_n)
