@@ -2,8 +2,9 @@
 # lps_formal.sby : proofs of matching, count safety and service bound
 # =============================================================================
 
-# All four tasks are unbounded proofs of the 4-port, 2-class configuration.
-# A failed, undecided or timed-out task fails make formal.
+# All four tasks are unbounded proofs by k-induction on the 4-port, 2-class
+# configuration. The depth is the longest induction tried. A failed,
+# undecided or timed-out task fails make formal.
 [tasks]
 one_to_one
 count_safety
@@ -13,14 +14,13 @@ service_bound
 [options]
 mode prove
 timeout 600
+one_to_one: depth 12
+count_safety: depth 12
 diagonal: depth 12
 service_bound: depth 20
 
 [engines]
-one_to_one: abc pdr
-count_safety: abc pdr
-diagonal: smtbmc yices
-service_bound: smtbmc yices
+smtbmc yices
 
 [script]
 one_to_one: read_slang -DFORMAL -DSYNTHESIS -G MASK_PER_SLOT=0 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness

@@ -113,15 +113,16 @@ module lps_formal_harness
   // Abstract image
   // ===========================================================================
 
-  logic       [P-1:0][P-1:0][C-1:0][IMAGE_W-1:0] count;
-  logic       [P-1:0][P-1:0][C-1:0]              nonempty;
-  logic       [P-1:0][P-1:0][C-1:0]              committed;
-  logic                                          window_open;
+  logic       [P-1:0][P-1:0][      C-1:0][IMAGE_W-1:0] count;
+  logic       [P-1:0][P-1:0][      C-1:0]              nonempty;
+  logic       [P-1:0][P-1:0][      C-1:0]              committed;
+  logic                                                window_open;
 
-  lps_grant_t [E-1:0][P-1:0]                     accept;
-  lps_grant_t [E-1:0][P-1:0]                     commit;
-  lps_xbar_t  [E-1:0][P-1:0]                     commit_xbar;
-  logic       [E-1:0]                            commit_strobe;
+  lps_grant_t [E-1:0][P-1:0]                           accept;
+  lps_grant_t [E-1:0][P-1:0]                           commit;
+  lps_xbar_t  [E-1:0][P-1:0]                           commit_xbar;
+  logic       [E-1:0][P-1:0][CLASS_W-1:0]              commit_class;
+  logic       [E-1:0]                                  commit_strobe;
 
   // Operations stop in the cycle of a commit, so that the next sampling sees
   // the image exactly as validated less the commit.
@@ -186,18 +187,19 @@ module lps_formal_harness
   lps_req #(
       .CFG(CFG)
   ) u_req (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .phase     (phase),
-      .global_cfg(global_cfg),
-      .port_cfg  (port_cfg),
-      .link      (link),
-      .nonempty  (nonempty),
-      .class_ok  (class_ok),
-      .commit    (commit),
-      .req_full  (req_full),
-      .req_first (req_first),
-      .req_class (req_class)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .phase       (phase),
+      .global_cfg  (global_cfg),
+      .port_cfg    (port_cfg),
+      .link        (link),
+      .nonempty    (nonempty),
+      .class_ok    (class_ok),
+      .commit_xbar (commit_xbar),
+      .commit_class(commit_class),
+      .req_full    (req_full),
+      .req_first   (req_first),
+      .req_class   (req_class)
   );
 
   for (genvar e = 0; e < E; e++) begin : g_engine
@@ -217,6 +219,7 @@ module lps_formal_harness
         .accept       (accept[e]),
         .commit       (commit[e]),
         .commit_xbar  (commit_xbar[e]),
+        .commit_class (commit_class[e]),
         .commit_strobe(commit_strobe[e])
     );
   end
@@ -407,6 +410,9 @@ module lps_formal_harness
           if ((commit[e][i].valid && commit[e][i].out_port == PORT_W'(o)) !=
               (commit_xbar[e][o].valid && commit_xbar[e][o].in_port == PORT_W'(i)))
             one_to_one_ok = 1'b0;
+          if (commit[e][i].valid && commit[e][i].out_port == PORT_W'(o) &&
+              commit_class[e][o] != commit[e][i].tclass)
+            commit_form_ok = 1'b0;
         end
       end
     end
@@ -462,6 +468,10 @@ module lps_formal_harness
       assert property (@(posedge clk) disable iff (!rst_n)
         commit[e][i].valid |-> commit_xbar[e][commit_output[e][i]].valid &&
                                commit_xbar[e][commit_output[e][i]].in_port == PORT_W'(i));
+
+      p_commit_class :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        commit[e][i].valid |-> commit_class[e][commit_output[e][i]] == commit[e][i].tclass);
 
       for (genvar j = i + 1; j < P; j++) begin : g_sva_other
         p_one_output_per_input :
