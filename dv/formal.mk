@@ -6,7 +6,7 @@ SBY ?= sby
 
 FORMAL_DIR    := $(BUILD)/formal
 FORMAL_SBY    := dv/formal/lps_formal.sby
-FORMAL_TASKS  := one_to_one count_safety diagonal service_bound
+FORMAL_TASKS  := one_to_one count_safety diagonal service_bound service_cover
 FORMAL_RTL    := rtl/lps_pkg.sv rtl/lps_rr_arb.sv rtl/lps_req.sv rtl/lps_match.sv
 FORMAL_SRCS   := $(FORMAL_RTL) dv/formal/lps_formal_harness.sv
 FORMAL_SEEDS  := formal-granite formal-harbor formal-lantern formal-meadow

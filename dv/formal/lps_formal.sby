@@ -10,10 +10,13 @@ one_to_one
 count_safety
 diagonal
 service_bound
+service_cover
 
 [options]
-mode prove
+~service_cover: mode prove
+service_cover: mode cover
 timeout 600
+service_cover: depth 40
 one_to_one: depth 12
 count_safety: depth 12
 diagonal: depth 12
@@ -27,6 +30,7 @@ one_to_one: read_slang -DFORMAL -DSYNTHESIS -G MASK_PER_SLOT=0 lps_pkg.sv lps_rr
 count_safety: read_slang -DFORMAL -DSYNTHESIS -G MASK_PER_SLOT=0 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
 diagonal: read_slang -DFORMAL -DSYNTHESIS lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
 service_bound: read_slang -DFORMAL -DSYNTHESIS lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+service_cover: read_slang -DFORMAL -DSYNTHESIS lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
 prep -top lps_formal_harness
 one_to_one: chformal -assert -remove lps_formal_harness/a_count_safety lps_formal_harness/a_diagonal_grant lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
 count_safety: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_diagonal_grant lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
@@ -34,6 +38,8 @@ diagonal: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_h
 # The diagonal grant is proved by its own task and taken as given here.
 service_bound: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety
 service_bound: chformal -assert -assert2assume lps_formal_harness/a_diagonal_grant
+service_cover: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
+service_cover: chformal -assert -assert2assume lps_formal_harness/a_diagonal_grant
 
 [files]
 ../../rtl/lps_pkg.sv

@@ -444,6 +444,16 @@ module lps_formal_harness
     end
   end
 
+`ifdef FORMAL
+  // Reachability of the service proof under its assumptions
+  always_comb begin
+    if (rst_n) begin
+      c_diagonal_grant : cover (diagonal_due[0] && tracked_commit[0]);
+      c_long_wait : cover (waited[0] == WAIT_W'(3));
+    end
+  end
+`endif
+
   // ===========================================================================
   // Properties, concurrent form
   // ===========================================================================
