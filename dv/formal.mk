@@ -6,7 +6,8 @@ SBY ?= sby
 
 FORMAL_DIR    := $(BUILD)/formal
 FORMAL_SBY    := dv/formal/lps_formal.sby
-FORMAL_TASKS  := one_to_one count_safety diagonal service_bound service_cover
+FORMAL_TASKS  := one_to_one count_safety one_to_one_two_engines count_safety_two_engines \
+                 diagonal service_bound service_cover
 FORMAL_RTL    := rtl/lps_pkg.sv rtl/lps_rr_arb.sv rtl/lps_req.sv rtl/lps_match.sv
 FORMAL_SRCS   := $(FORMAL_RTL) dv/formal/lps_formal_harness.sv
 FORMAL_SEEDS  := formal-granite formal-harbor formal-lantern formal-meadow
@@ -36,19 +37,25 @@ $(addprefix formal-,$(FORMAL_TASKS)): formal-%: $(FORMAL_SBY) $(FORMAL_SRCS)
 # Verilator run of the same harness with the concurrent properties
 # -----------------------------------------------------------------------------
 
-$(FORMAL_DIR)/sim/lps_formal_tb: $(FORMAL_SRCS) dv/formal/lps_formal_tb.sv rtl/lps_lint.vlt dv/formal/lps_formal.vlt
+# one binary per engine count
+FORMAL_ENGINES := 1 2
+
+$(FORMAL_DIR)/sim/%/lps_formal_tb: $(FORMAL_SRCS) dv/formal/lps_formal_tb.sv rtl/lps_lint.vlt dv/formal/lps_formal.vlt
 	mkdir -p $(@D)
-	$(VERILATOR) $(FORMAL_VFLAGS) -Mdir $(@D) -o lps_formal_tb --top-module lps_formal_tb \
+	$(VERILATOR) $(FORMAL_VFLAGS) -Mdir $(@D) -o lps_formal_tb --top-module lps_formal_tb -GENGINES=$* \
 	  rtl/lps_lint.vlt dv/formal/lps_formal.vlt $(FORMAL_SRCS) dv/formal/lps_formal_tb.sv > $(@D).log 2>&1 || \
 	  { tail -50 $(@D).log; exit 1; }
 
-formal-sim: $(FORMAL_DIR)/sim/lps_formal_tb
+formal-sim: $(foreach engines,$(FORMAL_ENGINES),$(FORMAL_DIR)/sim/$(engines)/lps_formal_tb)
 	@start=$$(date +%s); \
-	for seed in $(FORMAL_SEEDS); do \
-	  $< +verilator+rand+reset+2 +seed=$$seed > $(FORMAL_DIR)/sim/$$seed.log 2>&1; \
-	  rc=$$?; \
-	  grep -q "^PASS formal_tb $$seed:" $(FORMAL_DIR)/sim/$$seed.log && [ $$rc -eq 0 ] || \
-	    { tail -20 $(FORMAL_DIR)/sim/$$seed.log; echo "formal-sim $$seed: FAIL"; exit 1; }; \
-	  grep "^PASS formal_tb" $(FORMAL_DIR)/sim/$$seed.log; \
+	for engines in $(FORMAL_ENGINES); do \
+	  for seed in $(FORMAL_SEEDS); do \
+	    log=$(FORMAL_DIR)/sim/$$engines/$$seed.log; \
+	    $(FORMAL_DIR)/sim/$$engines/lps_formal_tb +verilator+rand+reset+2 +seed=$$seed > $$log 2>&1; \
+	    rc=$$?; \
+	    grep -q "^PASS formal_tb $$seed:" $$log && [ $$rc -eq 0 ] || \
+	      { tail -20 $$log; echo "formal-sim $$seed, $$engines engines: FAIL"; exit 1; }; \
+	    grep "^PASS formal_tb" $$log; \
+	  done; \
 	done; \
-	echo "formal-sim: $(words $(FORMAL_SEEDS)) seeds in $$(( $$(date +%s) - start )) s"
+	echo "formal-sim: $(words $(FORMAL_SEEDS)) seeds on $(words $(FORMAL_ENGINES)) builds in $$(( $$(date +%s) - start )) s"

@@ -5,13 +5,24 @@
 module lps_formal_harness
   import lps_pkg::*;
 #(
-    parameter  lps_cfg_t    CFG           = LPS_CFG_FORMAL,
-    parameter  int unsigned IMAGE_W       = 2,
-    parameter  int unsigned SERVICE_BOUND = 16,
-    parameter  bit          MASK_PER_SLOT = 1'b1,
-    localparam int unsigned P             = CFG.ports,
-    localparam int unsigned C             = CFG.classes,
-    localparam int unsigned E             = CFG.engines
+    parameter int unsigned ENGINES = 1,
+    parameter int unsigned IMAGE_W = 2,
+    parameter int unsigned SERVICE_BOUND = 16,
+    parameter bit MASK_PER_SLOT = 1'b1,
+    localparam lps_cfg_t CFG = '{
+        ports: LPS_CFG_FORMAL.ports,
+        classes: LPS_CFG_FORMAL.classes,
+        engines: ENGINES,
+        ring_depth: LPS_CFG_FORMAL.ring_depth,
+        grant_delay: LPS_CFG_FORMAL.grant_delay,
+        xbar_rows: LPS_CFG_FORMAL.xbar_rows,
+        max_rtt: LPS_CFG_FORMAL.max_rtt,
+        op_queue_words: LPS_CFG_FORMAL.op_queue_words,
+        build_id: LPS_CFG_FORMAL.build_id
+    },
+    localparam int unsigned P = CFG.ports,
+    localparam int unsigned C = CFG.classes,
+    localparam int unsigned E = CFG.engines
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,9 +45,11 @@ module lps_formal_harness
 
   // The premise below orders class 0 ahead of one weighted class. With more
   // weighted classes it would also need the deficits of section 8.1. VOQ
-  // indices are bit fields, so ports and classes must be powers of two.
-  if (C != 2 || E != 1 || P != (1 << PORT_INDEX_W)) begin : g_config_check
-    $error("lps_formal_harness: written for 2 classes, 1 engine and 2^n ports");
+  // indices are bit fields, so ports and classes must be powers of two. The
+  // diagonal and service checks follow engine A alone and are off with two
+  // engines.
+  if (C != 2 || E > 2 || P != (1 << PORT_INDEX_W)) begin : g_config_check
+    $error("lps_formal_harness: written for 2 classes, 1 or 2 engines and 2^n ports");
   end
 
   // ===========================================================================
@@ -438,9 +451,9 @@ module lps_formal_harness
       a_commit_form : assert (commit_form_ok);
       a_one_to_one : assert (one_to_one_ok);
       a_count_safety : assert (count_safe_ok);
-      a_diagonal_grant : assert (diagonal_ok);
-      a_service_bound : assert (service_ok);
-      a_wait_since_diagonal : assert (waited_ok);
+      a_diagonal_grant : assert (E == 2 || diagonal_ok);
+      a_service_bound : assert (E == 2 || service_ok);
+      a_wait_since_diagonal : assert (E == 2 || waited_ok);
     end
   end
 
@@ -511,7 +524,7 @@ module lps_formal_harness
     end
   end
 
-  for (genvar t = 0; t < TRACKED; t++) begin : g_sva_tracked
+  for (genvar t = 0; t < TRACKED && E == 1; t++) begin : g_sva_tracked
     p_diagonal_grant :
     assert property (@(posedge clk) disable iff (!rst_n)
       phase == PH_SAMPLE_A && (slot % SLOT_W'(HALF_P)) == 0 && tracked_premise[t] &&

@@ -5,13 +5,13 @@
 module lps_formal_tb
   import lps_pkg::*;
 #(
-    parameter int unsigned SLOTS = 20000
+    parameter int unsigned SLOTS   = 20000,
+    parameter int unsigned ENGINES = 1
 );
 
-  localparam lps_cfg_t CFG = LPS_CFG_FORMAL;
-  localparam int unsigned P = CFG.ports;
-  localparam int unsigned C = CFG.classes;
-  localparam int unsigned E = CFG.engines;
+  localparam int unsigned P = LPS_CFG_FORMAL.ports;
+  localparam int unsigned C = LPS_CFG_FORMAL.classes;
+  localparam int unsigned E = ENGINES;
   localparam int unsigned IMAGE_W = 2;
   localparam int unsigned CLK_HALF = 1000;
   localparam int unsigned RESET_CYCLES = 3;
@@ -26,7 +26,7 @@ module lps_formal_tb
   logic [P-1:0][  3:1][QUANTUM_W-1:0]              quantum;
 
   lps_formal_harness #(
-      .CFG    (CFG),
+      .ENGINES(ENGINES),
       .IMAGE_W(IMAGE_W)
   ) u_harness (
       .clk           (clk),
@@ -104,16 +104,12 @@ module lps_formal_tb
   // ===========================================================================
 
   longint unsigned commits;
-  longint unsigned premise_matchings;
   int unsigned     longest_wait;
 
   initial begin
     forever begin
       @(posedge clk);
-      if (rst_n && u_harness.phase == PH_COMMIT_A) begin
-        commits += $countones(u_harness.committed);
-        if (u_harness.premise_sampled != '0) premise_matchings++;
-      end
+      if (rst_n) commits += $countones(u_harness.committed);
       for (int t = 0; t < P * P * C; t++) begin
         if (int'(u_harness.waited[t]) > longest_wait) longest_wait = int'(u_harness.waited[t]);
       end
@@ -124,10 +120,9 @@ module lps_formal_tb
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "formal-granite";
     seed = name_hash(seed_name);
     void'($urandom(seed));
-    commits           = 0;
-    premise_matchings = 0;
-    longest_wait      = 0;
-    quantum           = '0;
+    commits      = 0;
+    longest_wait = 0;
+    quantum      = '0;
     pick_regime();
     drive();
     rst_n = 1'b0;
@@ -142,9 +137,18 @@ module lps_formal_tb
       end
     end
 
-    $display(
-        "PASS formal_tb %s: %0d slots, %0d commits, %0d matchings with a premise, longest wait %0d",
-        seed_name, SLOTS, commits, premise_matchings, longest_wait);
+    if (E == 1)
+      $display(
+          "PASS formal_tb %s: %0d slots, %0d commits, longest wait %0d matchings",
+          seed_name,
+          SLOTS,
+          commits,
+          longest_wait
+      );
+    else
+      $display(
+          "PASS formal_tb %s: %0d slots, %0d commits of %0d engines", seed_name, SLOTS, commits, E
+      );
     $finish;
   end
 
