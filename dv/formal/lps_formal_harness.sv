@@ -43,11 +43,8 @@ module lps_formal_harness
   localparam int unsigned VALIDATE_DELAY =
       (SLOT_CYCLES + int'(PH_COMMIT_A) - int'(PH_SAMPLE_A)) % SLOT_CYCLES;
 
-  // The premise below orders class 0 ahead of one weighted class. With more
-  // weighted classes it would also need the deficits of section 8.1. VOQ
-  // indices are bit fields, so ports and classes must be powers of two. The
-  // diagonal and service checks follow engine A alone and are off with two
-  // engines.
+  // The premise orders class 0 ahead of a single weighted class and ignores
+  // deficits, and VOQ indices are taken as bit fields.
   if (C != 2 || E > 2 || P != (1 << PORT_INDEX_W)) begin : g_config_check
     $error("lps_formal_harness: written for 2 classes, 1 or 2 engines and 2^n ports");
   end
@@ -109,10 +106,9 @@ module lps_formal_harness
     end
   end
 
-  // With MASK_PER_SLOT the egress masks change once per slot, when the link
-  // words are decoded, so a validation sees the mask of the next sampling or a
-  // looser one. The service bound needs this. Otherwise they change in any
-  // cycle.
+  // The service bound needs masks that change only when the link words are
+  // decoded. The other proofs clear MASK_PER_SLOT and take a new mask in
+  // every cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) class_ok <= '0;
     else if (!MASK_PER_SLOT || phase == PHASE_W'(PH_RX_OPS - 1)) class_ok <= class_ok_next;
@@ -141,6 +137,7 @@ module lps_formal_harness
   // the image exactly as validated less the commit.
   assign window_open = (phase != PH_COMMIT_A) && (E == 1 || phase != PH_COMMIT_B);
 
+  // Commit decode
   logic [E-1:0][P-1:0][PORT_INDEX_W-1:0] commit_output;
 
   always_comb begin
@@ -164,6 +161,7 @@ module lps_formal_harness
     end
   end
 
+  // Count update
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
@@ -181,6 +179,7 @@ module lps_formal_harness
     end
   end
 
+  // Nonempty bits
   always_comb begin
     for (int i = 0; i < P; i++) begin
       for (int o = 0; o < P; o++) begin
@@ -317,8 +316,7 @@ module lps_formal_harness
     assign tracked_credit[t] = credit_ok[0][tracked_output[t]][tracked_class[t]];
   end
 
-  // A counter holds the matchings in a row that met the premise at sampling
-  // and did not grant the VOQ at validation.
+  // Premise matchings in a row without a grant
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       premise_sampled <= '0;
@@ -338,15 +336,15 @@ module lps_formal_harness
   // Diagonal matchings
   // ===========================================================================
 
-  // In a diagonal matching with shift k the pair (i, i + k) is the first
-  // choice of both arbiters, so a VOQ of that pair that meets the premise at
-  // sampling and is still nonempty and open at validation must be committed.
+  // Pair (i, i + k) is the first choice of both arbiters in a diagonal
+  // matching with shift k.
   localparam int unsigned HALF_P = P / 2;
 
   logic                    diagonal_sampled;
   logic [PORT_INDEX_W-1:0] shift_sampled;
   logic [     TRACKED-1:0] diagonal_due;
 
+  // Shift of each sampling
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       diagonal_sampled <= 1'b0;
@@ -357,16 +355,16 @@ module lps_formal_harness
     end
   end
 
+  // Grants owed at validation
   for (genvar t = 0; t < TRACKED; t++) begin : g_diagonal
     assign diagonal_due[t] = phase == PH_COMMIT_A && diagonal_sampled && premise_sampled[t] &&
                              tracked_output[t] == tracked_input[t] + shift_sampled &&
                              tracked_nonempty[t] && tracked_credit[t];
   end
 
-  // Matchings since the last diagonal of the tracked pair's shift, up to the
-  // one whose commit the wait counter holds. The count follows from the slot
-  // number alone. It bounds the wait counter and so makes the service bound
-  // inductive.
+  // Matchings since the last diagonal of the tracked shift, taken from the
+  // slot number. This bound on the wait counter only serves to make the
+  // service bound inductive.
   localparam int unsigned DIAGONAL_PERIOD = P * HALF_P;
   localparam int unsigned PERIOD_W = $clog2(DIAGONAL_PERIOD);
 
@@ -400,6 +398,7 @@ module lps_formal_harness
   logic service_ok;
   logic diagonal_ok;
 
+  // Matching checks
   always_comb begin
     commit_form_ok = 1'b1;
     one_to_one_ok  = 1'b1;
@@ -430,6 +429,7 @@ module lps_formal_harness
       end
     end
 
+    // Image and service checks
     count_safe_ok = 1'b1;
     service_ok    = 1'b1;
     diagonal_ok   = 1'b1;
