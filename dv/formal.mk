@@ -21,15 +21,17 @@ formal: $(addprefix formal-,$(FORMAL_TASKS)) formal-sim
 # proofs
 # -----------------------------------------------------------------------------
 
-# sby exits non-zero on a failed, undecided or timed-out proof
+# sby exits non-zero on a failed, undecided or timed-out proof. Each task gets
+# its own folder, because tasks started together in one folder race on the
+# status database that sby keeps there.
 $(addprefix formal-,$(FORMAL_TASKS)): formal-%: $(FORMAL_SBY) $(FORMAL_SRCS)
-	@mkdir -p $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)/$*
 	@start=$$(date +%s); \
 	cd $(dir $(FORMAL_SBY)) && \
-	  $(SBY) -f --prefix $(abspath $(FORMAL_DIR))/lps_formal $(notdir $(FORMAL_SBY)) $* \
+	  $(SBY) -f --prefix $(abspath $(FORMAL_DIR))/$*/lps_formal $(notdir $(FORMAL_SBY)) $* \
 	  > $(abspath $(FORMAL_DIR))/$*.log 2>&1; \
 	rc=$$?; \
-	status=$$(cat $(FORMAL_DIR)/lps_formal_$*/status 2>/dev/null | cut -d' ' -f1); \
+	status=$$(cat $(FORMAL_DIR)/$*/lps_formal_$*/status 2>/dev/null | cut -d' ' -f1); \
 	echo "formal $*: $${status:-ERROR} in $$(( $$(date +%s) - start )) s (sby rc $$rc)"; \
 	[ $$rc -eq 0 ] && [ "$$status" = PASS ] || { tail -20 $(FORMAL_DIR)/$*.log; exit 1; }
 
