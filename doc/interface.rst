@@ -582,7 +582,9 @@ CIOQ2 the order is taken with the deficits of each engine, and the premise
 holds only when it holds for both. A VOQ that meets the premise in every slot of an interval of 4,096 slots is granted
 within it. A pair (*i*, *i* + *k*) is the mutual first choice of the first
 iteration in every diagonal matching with that *k*, so the diagonal rule
-alone grants it within *P* x *P* / 2 slots (2,048 at 64 ports, 8 at 4 ports). The
+alone grants it within *P* x *P* / 2 slots (2,048 at 64 ports, 8 at 4 ports),
+unless its VOQ or its credit is found empty at the validation of that
+matching (section 8.4). The
 bound proved formally at 4 ports and 2 classes is 16 matchings.
 
 9. Order of Effects
