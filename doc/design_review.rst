@@ -38,8 +38,9 @@ The findings of the architecture review are listed in the following table.
      - High
      - An input that presents a class-0 request takes part in the first
        iteration with its class-0 requests only (section 8.2).
-     - Cases ``frozen_pointer`` and ``frozen_pointer_c8``. The service-bound
-       proof at 4 ports is not written yet.
+     - Cases ``frozen_pointer`` and ``frozen_pointer_c8``, the unit sequence
+       ``frozen-pointer-kestrel`` of ``test-unit-match``, and the service-bound
+       proof at 4 ports and 2 classes (``make formal``, one engine).
    * - 2
      - Sixty class-1 inputs and four class-2 inputs at one output with quanta
        1 and 3 share it 60:4 instead of 1:3, because deficits only chose a class
@@ -121,10 +122,11 @@ The findings of the architecture review are listed in the following table.
      - High
      - One arbiter per cycle, requests registered at sampling and masked by
        the pointers in the grant cycle, tier arbiters side by side.
-     - ``make synth-input63``: the grant and accept slice cut down to one
-       input's accept side meets 2,083 ps with 1,062 ps of slack at the slow corner
-       before placement. The full slice and the full builds did not finish
-       synthesis (syn/README.rst).
+     - ``make synth-slice``: the full grant and accept slice of 64 x 64 ports
+       arrives in 1,327 ps against 2,083 ps at the slow corner before placement.
+       ``make synth-iq64`` misses 480 MHz by 1,409 ps on paths from the slot
+       phase register, not in the iteration (syn/README.rst). CIOQ2 has not been
+       synthesized.
    * - 11
      - At R = 64 with an internal latency of at least one slot, a 64-row
        crossbar line returned the configuration 64 slots early.

@@ -52,46 +52,49 @@ The features of the block, and what of each is built, are listed below.
 |---|---|
 | Ingress link CRC, range and sequence checks, link state machine with marker echo and RTT measurement | Built |
 | VOQ image of 64 banks in RAM with nonempty and at-least-two bitmaps, operation queue and window of six operations | Built |
-| Class 0 strict priority, deficit weights per output, reduced first-iteration matrix | Built |
+| Class 0 strict priority, deficit weights per output (one set per engine in CIOQ2), reduced first-iteration matrix | Built |
 | iSLIP with two tiers, three iterations, diagonal rule, commit validation | Built |
 | Grant delay lines, crossbar delay line of 128 rows, R change rule | Built |
 | Grant word encoding with CRC-16 and history ring writes | Built |
 | IQ64 XOFF | Built |
-| CIOQ2 second engine, credits gathered per slot, audits | Built. The audit of departed grants of an input that goes down is not built (see known issues) |
+| CIOQ2 second engine, credits gathered per slot, audits at bring-up, after ambiguous resolutions and from the bank sweep of an input that goes down | Built |
 | APB4 register file with handshake crossing, range check of CTRL.R | Built |
 
 ## Build and test
 
 The flow image provides Verilator 5.052, slang, Yosys with `read_slang`,
-Verible and g++. The test command is:
+SymbiYosys, eqy, Verible and g++. The test command is:
 
 ```
-make lint elab test
+make lint elab test coverage formal
 ```
 
-The make targets are listed in the following table. `synth` and `model` are
-not part of the test command.
+The make targets are listed in the following table. `synth`, `model` and
+`eqy-mutants` are not part of the test command.
 
 | Target | What it runs |
 |---|---|
 | `lint` | Verilator `-Wall` with the waivers of `rtl/lps_lint.vlt`, and slang, on both shipped builds |
 | `elab` | slang undriven checks, then Yosys elaboration with latch, loop and driver checks, on both shipped builds |
-| `test` | Unit tests (CRC, RAM wrappers, register block, link receiver, VOQ image), the reference model self-test, the top-level cases of every build and the mutants |
+| `test` | Unit tests (CRC, RAM wrappers, register block, link receiver, VOQ image, matching engine), the reference model self-test, the top-level cases of every build and the mutants |
 | `test-top-BUILD` | The top-level cases of one build (iq8, cioq8, iq64, cioq2) |
+| `coverage` | Line, branch and cover-point coverage of the iq8 and cioq8 cases and the unit testbenches (`dv/coverage/README.rst`) |
+| `formal` | SymbiYosys proofs of one-to-one matching, count safety and the service bound at 4 ports and 2 classes, and the same properties as concurrent SVA in Verilator (`dv/formal/README.rst`) |
 | `mutants` | Every row of the mutant table |
+| `eqy-mutants` | The eqy proofs of the equivalent mutant rows in the 8-port configurations |
 | `model` | The Murphi models of the control link and the image pipeline (needs Rumur, `apt-get install rumur`) |
 | `synth` | ASAP7 synthesis through the OpenROAD flow and slow-corner timing (see `syn/README.rst`) |
 
 `.ci/run` installs what is missing (g++, make, Python and ccache from Debian),
-then runs `make -j lint elab` and `make test`. Its run times are listed in the
-following table. Both runs were made at the same time on one 8-core machine,
-each pinned to its own cores. The 2-core run was made one commit before the
-6-core one, on the same RTL, cases and mutant rows.
+then runs `make -j lint elab`, `make test` and `make coverage formal`. Its run
+times are listed in the following table. Both runs were made at the same time
+on one 8-core machine, each pinned to its own cores, from clean clones with
+an empty HOME.
 
 | Cores | Wall time | CPU time |
 |---|---|---|
-| 2 | 48.7 minutes | 87 minutes |
-| 6 | 30.8 minutes | 94 minutes |
+| 2 | CI2_WALL | CI2_CPU |
+| 6 | CI6_WALL | CI6_CPU |
 
 A case that fails and is listed in `dv/tests/known_failures.txt` is printed
 as a known failure and does not fail `make test`. Every such case is also in
@@ -112,14 +115,32 @@ They are listed in the following table.
 | Image equal to true occupancy minus grants in flight, at least 256 slots after an input's last bad word, read through the image port | exact | `error_run` (iq64) | 479 reads, 0 wrong |
 | Throughput with errors against the same traffic without | within 2 points | `error_run` (iq64) | 0.9884 against 0.9897, 0.12 points lower |
 | Class shares at one output, quanta 1 and 3 | 1:3 | `class_shares` (iq8) | 1:3.000 |
-| Granted/offered, uniform Bernoulli 95% load, CIOQ2 | no target | `bernoulli_throughput_c8` (cioq8) | 1.0004 |
+| Class shares at one output, quanta 1 and 3, CIOQ2 | 1:3, within 10% | `class_shares_c8` (cioq8) | 1:3.118 (34 and 106 grants) |
+| Granted/offered, uniform Bernoulli 95% load, CIOQ2, 20,000 slots after 2,000 of warm-up | no target (IQ64 0.97) | `bernoulli_throughput_c2` (cioq2) | 1.0002 |
+| Cells lost or duplicated, 1 in 1,000 words corrupted, CIOQ2 | 0 | `error_run_c2` (cioq2) | 0 of 364,781 |
+| Image exact at least 256 slots after the last bad word, CIOQ2 | exact | `error_run_c2` (cioq2) | 589 reads, 0 wrong |
+| Throughput with errors against without, CIOQ2 | within 2 points | `error_run_c2` (cioq2) | 1.0021 against 1.0021, 0.00 points lower |
 | Longest wait, all 64 inputs to one output at class 0 | 4,096 slots | `all_to_one` (iq64) | 67 slots |
 
 Every case also checks that each matching is one-to-one, that no VOQ is
 granted beyond the model's image count, that no cell is lost or duplicated
 end to end and that every cell meets its crossbar configuration. CIOQ2 cases
 check in every slot that credits, cells in flight and egress occupancy add
-up to the capacity. The cases are described in `dv/tb/README.rst`.
+up to the capacity. The cases are described in `dv/tb/README.rst`. A CIOQ2
+throughput above 1 means that cells left waiting at the start of the
+measurement were granted in it.
+
+The coverage and proof figures below were measured by `make coverage` and
+`make formal`. They are listed in the following table.
+
+| Figure | Target | Measured |
+|---|---|---|
+| RTL lines, iq8 and cioq8 cases and unit testbenches, 157 lines excluded with reasons | 90% | 99.5% as Verilator counts them, 81.3% counting only what changed after reset |
+| RTL branches, same runs | 90% | 98.9% as Verilator counts them, 97.1% after reset |
+| Cover points of the test plan | every point | 39 of 40 |
+| One-to-one matching, 1 and 2 engines | proved | k-induction, depth 12 cycles |
+| Count safety, 1 and 2 engines | proved | k-induction, depth 12 cycles |
+| Service bound, 16 matchings, 1 engine | proved | k-induction, depth 20 cycles, from a diagonal-grant lemma proved at depth 12 |
 
 The implementation figures below were measured on the IQ64 build. They are
 listed in the following table.
@@ -128,7 +149,9 @@ listed in the following table.
 |---|---|---|
 | Flops per matching engine | Yosys `stat` of `lps_match` at 64 ports | 19,201 |
 | Verilator lint, C++ size and conversion time | `make lint` | 45 to 65 MB, 30 to 50 s per build |
-| Grant and accept iteration, one input's accept side | `make synth-input63`, slow corner, before placement | 934 ps against 2,083 ps |
+| IQ64 cells, flops and macros | `make synth-iq64` | 1,612,583 cells, 119,084 flops, 113 macros |
+| IQ64 worst setup slack, slow corner, before placement | `make synth-iq64` | -1,409 ps against 0 (see known issues) |
+| Full grant and accept iteration of 64 x 64 ports | `make synth-slice`, slow corner, before placement | 1,327 ps against 2,083 ps, grant half 794 ps |
 
 ## Verification
 
@@ -137,12 +160,15 @@ The verification items are listed in the following table.
 | Item | Where | State |
 |---|---|---|
 | Reference model, written from the specification only | `dv/model` | Runs in every top-level case, self-test in `test-model` |
-| Top-level testbench with line cards, links with delay and error injection, crossbar, egress buffers and credit check | `dv/tb`, `dv/tests/cases` | 44 cases on four builds, 2 known failures |
+| Top-level testbench with line cards, links with delay and error injection, crossbar, egress buffers and credit check | `dv/tb`, `dv/tests/cases` | 59 cases on four builds, no known failures |
 | Protocol models of the control link and the image pipeline | `dv/protocol` | `make model`, outside CI. Their counterexamples are cases |
 | VOQ image unit testbench with its own model | `dv/unit/voq_image` | In `make test` |
 | Register block and link receiver unit testbenches | `dv/unit/csr` | In `make test` |
 | CRC-16 and RAM wrapper unit tests | `dv/unit/crc`, `dv/unit/ram` | In `make test` |
-| Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 19 killed, 2 waived as equivalent, 9 survivors listed in `dv/mutants/known.tsv` |
+| Matching engine unit testbench with its own implementation of the algorithm, at 8 and 64 ports | `dv/unit/match` | In `make test` |
+| Formal proofs of request and match at 4 ports and 2 classes | `dv/formal` | In `make formal` |
+| Line, branch and cover-point coverage | `dv/coverage` | In `make coverage` |
+| Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 25 killed, 4 proved equivalent by eqy, 1 waived as equivalent (M05) in `dv/mutants/known.tsv` |
 
 ## Known issues
 
@@ -150,13 +176,12 @@ The following items are open. Each line gives the reason.
 
 | Item | Reason |
 |---|---|
-| CIOQ2 does not audit the departed, unresolved grants of an input that goes down | Reading up to 128 ring positions in the slot of the down does not fit the bank schedule, and the specification does not yet give a ring walk over later slots. Case `window_loss_c8` fails on it |
-| CIOQ2 class shares with quanta 1 and 3 measure 1:2.48 | Both engines charge one deficit counter per output and class. The block and the model agree, and the rule for two engines is not settled. Case `class_shares_c8` fails on its target |
-| The full IQ64 and CIOQ2 builds and the full grant and accept slice have not been synthesized | ABC did not finish the flat slice in 46 minutes. Five units met timing alone (syn/README.rst). The three named cross-unit paths have not been timed |
-| New lps_credit is large | A generic synthesis gives 256,134 cells and 30 logic levels, mostly the per-slot count of returns over 64 inputs. It has not been timed on ASAP7 |
-| 9 mutants survive their tests | Listed with the tests tried in `dv/mutants/known.tsv`. Two of them (M21, M38) only write past an array and are equivalent by reading, but no eqy proof has been run. The others show gaps: the image read port, the CSR read-data and ready paths, the CIOQ2 returns of missed grants and audits from ambiguous resolutions, the age check of the newest unresolved position, and one alignment phase |
-| CI takes about 31 minutes on 6 cores, above the ten-minute aim for lint, elab and test | Yosys elaboration of each 64-port build takes about 10 minutes, building the two 64-port testbenches several minutes each, and the mutants about 10 minutes |
-| Formal proofs, coverage and layout are not run | Not built yet |
-| The image read port of lps_voq_image returns a random count in the first three cycles after core reset | Found by the unit sequence `reset-read-puffin`, listed in `dv/unit/voq_image/known_failures.txt`. An APB access reaches the port only after the reset synchronizer of lps_csr, so the block's registers should not see it. That is reasoning, not a test |
+| IQ64 misses 480 MHz before placement by 1,409 ps | Every failing unit path starts at the slot phase or slot counter of `lps_top`. The worst one passes an inverter with 334 loads and a gate that drives the addresses of the seven crossbar line RAMs, only six cells in all. Hierarchical synthesis does not buffer nets that cross kept modules. Per-unit copies of the phase registers have not been built, and the paths have not been timed after buffering (`syn/README.rst`) |
+| The CIOQ2 build has not been synthesized, so `make synth` has not run in full | The IQ64 synthesis took 1 hour 43 minutes with one engine. The CIOQ2 lps_credit, which a generic Yosys synthesis puts at 256,134 cells and 30 levels, has therefore not been timed on ASAP7 |
+| Line coverage counted after reset is 81.3%, below 90% | Verilator counts some combinational blocks only in the evaluation of the random initial state. Both figures are reported by `make coverage`, and the cover point of an APB access during core reset is not hit |
+| The service bound is proved with one engine only, and not for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The two-engine harness proves one-to-one matching and count safety only |
+| M05 is waived as equivalent without a proof | It takes the port read data one core cycle earlier within the same access, which the specification does not tell apart. The eqy proofs cover the formal and 8-port configurations only, because Yosys does not finish reading the 64-port units within 20 minutes |
+| CI takes longer than the half-hour aim | Yosys elaboration of each 64-port build takes about 10 minutes, the two 64-port testbenches several minutes each, the mutants about 6 minutes and coverage about 10 |
+| Layout (`make pnr`) and the gate-level check from X are not run | Not built yet |
 | A core reset drops the cells of grants already departed | The crossbar delay line restarts empty, so those cells find no configuration. The specification states it in section 12 |
 | The fake RAM macros have no simulation model of their own | The wrappers map to them under `LPS_ASAP7_MACROS`, which only synthesis uses so far |
