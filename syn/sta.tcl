@@ -38,6 +38,10 @@ proc capture {command} {
   puts $::report [string trimright [uplevel 1 [list captured $command]]]
 }
 
+# Kept modules are separated by "/" and flattened ones by ".", so patterns
+# use $sep wherever a unit boundary falls.
+set sep {[./]}
+
 # registers whose full name matches every one of the patterns
 proc registers {args} {
   set found {}
@@ -73,13 +77,18 @@ proc named_path {name from to} {
 # Counts
 # -----------------------------------------------------------------------------
 
-set all_cells [get_cells *]
+set all_cells {}
 set macros    {}
 set all_regs  {}
-foreach cell [all_registers -cells] {
+foreach cell [get_cells -hierarchical *] {
+  if {[get_property $cell is_hierarchical]} continue
+  lappend all_cells $cell
   if {[string match fake* [get_property $cell ref_name]]} {
     lappend macros $cell
-  } else {
+  }
+}
+foreach cell [all_registers -cells] {
+  if {![string match fake* [get_property $cell ref_name]]} {
     lappend all_regs $cell
   }
 }
@@ -118,52 +127,62 @@ if {$top eq "lps_match_slice"} {
 } elseif {$top in {lps_iq64_top lps_cioq2_top}} {
 
   set last_engine [expr {$top eq "lps_cioq2_top" ? 1 : 0}]
-  set match_any   {u_match\.}
-  set match_last  "g_engine\\\[$last_engine\\\]\\.u_match\\."
+  set match_any   "u_match${sep}"
+  set match_last  "g_engine\\\\?\\\[$last_engine\\\\?\\\]${sep}u_match${sep}"
+  set bank        "u_voq_image${sep}.*u_bank${sep}"
 
   named_path engine_b_to_grant_word \
       [registers $match_last] \
-      [registers {u_grant_tx\.} {word_q}]
+      [registers "u_grant_tx${sep}" {(word_q|tx_word)}]
 
   named_path nonempty_to_sampling \
-      [registers {u_voq_image\.} {u_bank\.} {\.nonempty}] \
-      [registers $match_any {(req_work|req_full|pair_class)}]
+      [registers $bank "${sep}nonempty"] \
+      [registers $match_any "${sep}(full_col|first_col|class_col)"]
 
+  # A commit waits in the bank's pending registers for its own read cycle.
   named_path commit_to_bank_read \
       [registers $match_any] \
-      [concat [registers {u_bank\.} {modify_}] \
-              [lsearch -all -inline -regexp [lmap cell $macros {get_full_name $cell}] {u_bank_ram}]]
+      [concat [registers $bank "${sep}(pending|modify_)"] \
+              [lmap cell $macros {
+                 if {![regexp "u_bank_ram${sep}" [get_full_name $cell]]} continue
+                 set cell
+               }]]
 
   named_path commit_to_bitmap \
       [registers $match_any] \
-      [registers {u_bank\.} {(\.nonempty|at_least_two)}]
+      [registers $bank "${sep}(nonempty|at_least_two)"]
 
   named_path commit_to_deficit \
       [registers $match_any] \
-      [registers {u_req\.} {deficit}]
+      [registers "u_req${sep}" "${sep}deficit"]
 
   # IQ64 has per-output XOFF and no credit registers
   if {$top eq "lps_cioq2_top"} {
     named_path commit_to_credit \
         [registers $match_any] \
-        [registers {u_credit\.} {credit_q}]
+        [registers "u_credit${sep}" "${sep}credit_q"]
   }
 
-  # worst endpoint slack per unit
+  # worst endpoint slack per unit, flops and macros
   section units
   foreach unit {u_link_rx u_voq_image u_credit u_req u_match u_align u_grant_tx u_csr} {
-    set cells [registers "$unit\\."]
+    set cells [concat [registers "${unit}${sep}"] [lmap cell $macros {
+      if {![regexp "${unit}${sep}" [get_full_name $cell]]} continue
+      set cell
+    }]]
     if {[llength $cells] == 0} {
       puts $report [format "%-12s %8s %8s" $unit none 0]
       continue
     }
-    set slack [captured [list report_checks -path_delay max -to $cells -format end -digits 0]]
     set worst none
-    foreach line [split $slack "\n"] {
-      if {[regexp {^\S+\s+(-?\d+)\s+(-?\d+)\s+(-?\d+)\s*(\S*)} $line -> required arrival value]} {
-        set worst $value
-        break
+    foreach path_end [find_timing_paths -path_delay max -to $cells] {
+      set slack [get_property $path_end slack]
+      if {$worst eq "none" || $slack < $worst} {
+        set worst $slack
       }
+    }
+    if {$worst ne "none"} {
+      set worst [format %.0f $worst]
     }
     puts $report [format "%-12s %8s %8d" $unit $worst [llength $cells]]
   }

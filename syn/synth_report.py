@@ -127,7 +127,26 @@ def summarize(build_dir):
         section = f"path {path}"
         through = r"offer" if path == "grant_half" else None
         result["paths"][path] = parse_path(sections[section], section, through)
+    if kind in ("iq64", "cioq2"):
+        result["units"] = parse_units(sections["units"])
     return name, result
+
+
+def parse_units(lines):
+    units = {}
+    for line in lines:
+        if not line.strip():
+            continue
+        match = re.match(rf"^(u_\w+)\s+(none|{NUMBER})\s+(\d+)\s*$", line)
+        if not match:
+            raise ReportError(f"section units: unparsed line {line!r}")
+        unit, slack, endpoints = match.group(1), match.group(2), int(match.group(4))
+        if slack == "none":
+            if endpoints > 0:
+                raise ReportError(f"section units: {unit} has endpoints but no path")
+            continue
+        units[unit] = float(slack)
+    return units
 
 
 def print_build(name, result):
@@ -145,6 +164,8 @@ def print_build(name, result):
             line += f"  at offer {figures['through']:6.0f}"
         print(line)
         print(f"  {'':24s} {figures['start']} -> {figures['end']}")
+    for unit, slack in result.get("units", {}).items():
+        print(f"  {unit:24s} worst slack {slack:6.0f}")
 
 
 def main():
