@@ -131,9 +131,14 @@ if {$top eq "lps_match_slice"} {
   set match_last  "g_engine\\\\?\\\[$last_engine\\\\?\\\]${sep}u_match${sep}"
   set bank        "u_voq_image${sep}.*u_bank${sep}"
 
-  named_path engine_b_to_grant_word \
-      [registers $match_last] \
-      [registers "u_grant_tx${sep}" {(word_q|tx_word)}]
+  # IQ64 has no engine B bypass, so the record of engine A is registered in
+  # lps_align and the path ends there.
+  if {$top eq "lps_cioq2_top"} {
+    set record_end [registers "u_grant_tx${sep}" {(word_q|tx_word)}]
+  } else {
+    set record_end [registers "u_align${sep}" "${sep}delayed"]
+  }
+  named_path engine_b_to_grant_word [registers $match_last] $record_end
 
   named_path nonempty_to_sampling \
       [registers $bank "${sep}nonempty"] \
@@ -175,16 +180,19 @@ if {$top eq "lps_match_slice"} {
       continue
     }
     set worst none
+    set ends  {}
     foreach path_end [find_timing_paths -path_delay max -to $cells] {
       set slack [get_property $path_end slack]
       if {$worst eq "none" || $slack < $worst} {
         set worst $slack
+        set ends  [list [get_full_name [get_property $path_end startpoint]] \
+                        [get_full_name [get_property $path_end endpoint]]]
       }
     }
     if {$worst ne "none"} {
       set worst [format %.0f $worst]
     }
-    puts $report [format "%-12s %8s %8d" $unit $worst [llength $cells]]
+    puts $report [format "%-12s %8s %8d %s" $unit $worst [llength $cells] [join $ends " "]]
   }
 }
 

@@ -137,7 +137,7 @@ def parse_units(lines):
     for line in lines:
         if not line.strip():
             continue
-        match = re.match(rf"^(u_\w+)\s+(none|{NUMBER})\s+(\d+)\s*$", line)
+        match = re.match(rf"^(u_\w+)\s+(none|{NUMBER})\s+(\d+)(?:\s+(\S+)\s+(\S+))?\s*$", line)
         if not match:
             raise ReportError(f"section units: unparsed line {line!r}")
         unit, slack, endpoints = match.group(1), match.group(2), int(match.group(4))
@@ -145,7 +145,9 @@ def parse_units(lines):
             if endpoints > 0:
                 raise ReportError(f"section units: {unit} has endpoints but no path")
             continue
-        units[unit] = float(slack)
+        if not match.group(5):
+            raise ReportError(f"section units: {unit} has no start and end")
+        units[unit] = (float(slack), match.group(5), match.group(6))
     return units
 
 
@@ -164,8 +166,9 @@ def print_build(name, result):
             line += f"  at offer {figures['through']:6.0f}"
         print(line)
         print(f"  {'':24s} {figures['start']} -> {figures['end']}")
-    for unit, slack in result.get("units", {}).items():
+    for unit, (slack, start, end) in result.get("units", {}).items():
         print(f"  {unit:24s} worst slack {slack:6.0f}")
+        print(f"  {'':24s} {start} -> {end}")
 
 
 def main():
