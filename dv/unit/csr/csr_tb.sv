@@ -652,14 +652,8 @@ module csr_tb #(
   endtask
 
   // A write of LINK_CFG is placed in flight and the core is reset under it.
-  task automatic test_core_reset_mid_access();
-    logic [31:0] value;
-
-    write_reg(ADDR_LINK_CFG, 32'h0011_2233);
-    expected_link_cfg = 32'h0011_2233;
-    value             = random32();
-
-    apb_setup(1'b1, ADDR_LINK_CFG, value, 4'b1111);
+  // core reset in the access phase of a set-up access
+  task automatic reset_under_access(input string name);
     @(posedge pclk);
     #1;
     penable = 1'b1;
@@ -672,10 +666,21 @@ module csr_tb #(
       access_waits++;
       if (access_waits == WAIT_LIMIT) break;
     end
-    check("core reset mid access pslverr", 32'(pslverr), 1);
-    check("core reset mid access completes at once", 32'(access_waits <= 1), 1);
+    check({name, " pslverr"}, 32'(pslverr), 1);
+    check({name, " completes at once"}, 32'(access_waits <= 1), 1);
     #1;
     apb_idle();
+  endtask
+
+  task automatic test_core_reset_mid_access();
+    logic [31:0] value;
+
+    write_reg(ADDR_LINK_CFG, 32'h0011_2233);
+    expected_link_cfg = 32'h0011_2233;
+    value             = random32();
+
+    apb_setup(1'b1, ADDR_LINK_CFG, value, 4'b1111);
+    reset_under_access("core reset mid access");
 
     // accesses during core reset, also back to back
     repeat (2) @(posedge pclk);
@@ -707,22 +712,7 @@ module csr_tb #(
     repeat (4) @(posedge pclk);
 
     apb_setup(1'b0, port_addr(random_below(P), OFFSET_PORT_STATUS), '0, 4'b0000);
-    @(posedge pclk);
-    #1;
-    penable = 1'b1;
-    #(CLK_HALF / 3);
-    rst_n = 1'b0;
-    access_waits = 0;
-    forever begin
-      @(posedge pclk);
-      if (pready) break;
-      access_waits++;
-      if (access_waits == WAIT_LIMIT) break;
-    end
-    check("core reset under a waiting read pslverr", 32'(pslverr), 1);
-    check("core reset under a waiting read completes at once", 32'(access_waits <= 1), 1);
-    #1;
-    apb_idle();
+    reset_under_access("core reset under a waiting read");
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
