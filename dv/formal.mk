@@ -4,7 +4,7 @@
 
 SBY ?= sby
 
-FORMAL_DIR    := $(BUILD)/formal
+FORMAL_DIR    := $(abspath $(BUILD))/formal
 FORMAL_SBY    := dv/formal/lps_formal.sby
 FORMAL_TASKS  := one_to_one count_safety one_to_one_two_engines count_safety_two_engines \
                  diagonal service_bound service_cover
