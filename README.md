@@ -89,12 +89,14 @@ The make targets are listed in the following table. `synth`, `model` and
 then runs `make -j lint elab`, `make test` and `make coverage formal`. Its run
 times are listed in the following table. Both runs were made at the same time
 on one 8-core machine, each pinned to its own cores, from clean clones with
-an empty HOME.
+an empty HOME. Both stopped at the first proof of `make formal` on a relative
+build path, which the next commit fixed. `make formal` was then run alone in
+each clone on the same cores, and the table gives the sum of the two parts.
 
 | Cores | Wall time | CPU time |
 |---|---|---|
-| 2 | CI2_WALL | CI2_CPU |
-| 6 | CI6_WALL | CI6_CPU |
+| 2 | 77.0 minutes (74.7 and 2.3) | 129 minutes |
+| 6 | 52.6 minutes (51.2 and 1.4) | 141 minutes |
 
 A case that fails and is listed in `dv/tests/known_failures.txt` is printed
 as a known failure and does not fail `make test`. Every such case is also in
@@ -181,7 +183,7 @@ The following items are open. Each line gives the reason.
 | Line coverage counted after reset is 81.3%, below 90% | Verilator counts some combinational blocks only in the evaluation of the random initial state. Both figures are reported by `make coverage`, and the cover point of an APB access during core reset is not hit |
 | The service bound is proved with one engine only, and not for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The two-engine harness proves one-to-one matching and count safety only |
 | M05 is waived as equivalent without a proof | It takes the port read data one core cycle earlier within the same access, which the specification does not tell apart. The eqy proofs cover the formal and 8-port configurations only, because Yosys does not finish reading the 64-port units within 20 minutes |
-| CI takes longer than the half-hour aim | Yosys elaboration of each 64-port build takes about 10 minutes, the two 64-port testbenches several minutes each, the mutants about 6 minutes and coverage about 10 |
+| CI takes 77 minutes on 2 cores and 53 on 6, above the half-hour aim | Yosys elaboration of each 64-port build takes about 10 minutes, the two 64-port testbenches about 15 CPU minutes each, the mutants and coverage about 10 minutes each |
 | Layout (`make pnr`) and the gate-level check from X are not run | Not built yet |
 | A core reset drops the cells of grants already departed | The crossbar delay line restarts empty, so those cells find no configuration. The specification states it in section 12 |
 | The fake RAM macros have no simulation model of their own | The wrappers map to them under `LPS_ASAP7_MACROS`, which only synthesis uses so far |
