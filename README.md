@@ -137,7 +137,7 @@ The coverage and proof figures below were measured by `make coverage` and
 
 | Figure | Target | Measured |
 |---|---|---|
-| RTL lines, iq8 and cioq8 cases and unit testbenches, 157 lines excluded with reasons | 90% | 99.5% as Verilator counts them, 81.3% counting only what changed after reset |
+| RTL lines, iq8 and cioq8 cases and unit testbenches, 157 lines excluded with reasons | 90% | 99.9% as Verilator counts them, 81.7% counting only what changed after reset |
 | RTL branches, same runs | 90% | 98.9% as Verilator counts them, 97.1% after reset |
 | Cover points of the test plan | every point | 39 of 40 |
 | One-to-one matching, 1 and 2 engines | proved | k-induction, depth 12 cycles |
@@ -180,7 +180,7 @@ The following items are open. Each line gives the reason.
 |---|---|
 | IQ64 misses 480 MHz before placement by 1,409 ps | Every failing unit path starts at the slot phase or slot counter of `lps_top`. The worst one passes an inverter with 334 loads and a gate that drives the addresses of the seven crossbar line RAMs, only six cells in all. Hierarchical synthesis does not buffer nets that cross kept modules. Per-unit copies of the phase registers have not been built, and the paths have not been timed after buffering (`syn/README.rst`) |
 | The CIOQ2 build has not been synthesized, so `make synth` has not run in full | The IQ64 synthesis took 1 hour 43 minutes with one engine. The CIOQ2 lps_credit, which a generic Yosys synthesis puts at 256,134 cells and 30 levels, has therefore not been timed on ASAP7 |
-| Line coverage counted after reset is 81.3%, below 90% | Verilator counts some combinational blocks only in the evaluation of the random initial state. Both figures are reported by `make coverage`, and the cover point of an APB access during core reset is not hit |
+| Line coverage counted after reset is 81.7%, below 90% | Verilator counts some combinational blocks only in the evaluation of the random initial state. Both figures are reported by `make coverage`, and the cover point of an APB access during core reset is not hit |
 | The service bound is proved with one engine only, and not for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The two-engine harness proves one-to-one matching and count safety only |
 | M05 is waived as equivalent without a proof | It takes the port read data one core cycle earlier within the same access, which the specification does not tell apart. The eqy proofs cover the formal and 8-port configurations only, because Yosys does not finish reading the 64-port units within 20 minutes |
 | CI takes 77 minutes on 2 cores and 53 on 6, above the half-hour aim | Yosys elaboration of each 64-port build takes about 10 minutes, the two 64-port testbenches about 15 CPU minutes each, the mutants and coverage about 10 minutes each |
