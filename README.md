@@ -98,6 +98,10 @@ each clone on the same cores, and the table gives the sum of the two parts.
 | 2 | 77.0 minutes (74.7 and 2.3) | 129 minutes |
 | 6 | 52.6 minutes (51.2 and 1.4) | 141 minutes |
 
+A later 6-core run of the whole of `.ci/run` on the tree with the fix, made
+while no other run was pinned to those cores, passed in 47.3 minutes (138 CPU
+minutes).
+
 A case that fails and is listed in `dv/tests/known_failures.txt` is printed
 as a known failure and does not fail `make test`. Every such case is also in
 the known-issues table below.
