@@ -4,7 +4,7 @@
 
 VOQ_DIR       := $(BUILD)/unit/voq_image
 VOQ_TB_DIR    := dv/unit/voq_image
-VOQ_RTL       := $(filter rtl/lps_pkg.sv rtl/lps_ram_% rtl/lps_voq_%,$(shell cat rtl/lps_iq64.f))
+VOQ_RTL       := $(filter rtl/lps_pkg.sv rtl/lps_slot_timer.sv rtl/lps_ram_% rtl/lps_voq_%,$(shell cat rtl/lps_iq64.f))
 VOQ_SRCS      := $(VOQ_RTL) $(VOQ_TB_DIR)/voq_image_tb.sv
 VOQ_VFLAGS    := --binary --assert --timing --timescale 1ps/1ps \
                  --x-initial unique --x-assign unique -j $(JOBS)

@@ -34,6 +34,9 @@ module lps_align_xbar
   if (COMMIT_PHASE == PH_READ) begin : g_bad_phase
     $error("lps_align_xbar: commit and read share phase %0d", PH_READ);
   end
+  if (COMMIT_PHASE == '0) begin : g_bad_commit_phase
+    $error("lps_align_xbar: the line access is set up in the phase before it");
+  end
   if (ROW_W < RTT_W) begin : g_bad_rows
     $error("lps_align_xbar: line too short for the largest R");
   end
@@ -45,15 +48,32 @@ module lps_align_xbar
   // write m(s-1), read m(s-1-R)
   logic                 ce;
   logic                 we;
-  logic [    ROW_W-1:0] commit_row;
   logic [    ROW_W-1:0] addr;
+  logic                 write_next;
+  logic                 read_next;
+  logic [    ROW_W-1:0] commit_row;
   logic [LINE_BITS-1:0] wdata;
   logic [LINE_BITS-1:0] rdata;
 
-  assign we         = (phase == COMMIT_PHASE);
-  assign ce         = we || (phase == PH_READ);
+  // The RAM controls are registered one cycle ahead, so that the enable and
+  // address pins of every line RAM are driven straight from flops. Neither
+  // access phase is phase 0, so the slot number is the same in the cycle
+  // before.
+  assign write_next = (phase + 1'b1 == COMMIT_PHASE);
+  assign read_next  = (phase + 1'b1 == PH_READ);
   assign commit_row = slot - 1'b1;
-  assign addr       = we ? commit_row : commit_row - ROW_W'(rtt_max);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ce   <= 1'b0;
+      we   <= 1'b0;
+      addr <= '0;
+    end else begin
+      ce   <= write_next || read_next;
+      we   <= write_next;
+      addr <= write_next ? commit_row : commit_row - ROW_W'(rtt_max);
+    end
+  end
 
   always_comb begin
     for (int o = 0; o < P; o++) begin
@@ -111,6 +131,13 @@ module lps_align_xbar
     a_one_to_one :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(routed[i]));
   end
+
+  a_write_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) we == (phase == COMMIT_PHASE));
+
+  a_access_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ce == (phase == COMMIT_PHASE || phase == PH_READ));
 
   a_change_at_slot_edge :
   assert property (@(posedge clk) disable iff (!rst_n) phase != PH_RX_SAMPLE |-> $stable(xbar_cfg));

@@ -37,20 +37,40 @@ module lps_top
 );
 
   // ===========================================================================
-  // Slot timer
+  // Slot timers
   // ===========================================================================
 
-  logic [PHASE_W-1:0] phase;
-  logic [ SLOT_W-1:0] slot;
+  // Every unit instance runs its own copy of the slot timer. The copies leave
+  // reset together and stay equal, and each drives the phase decode of one
+  // unit only, to avoid a phase register fanning out across the whole block.
+  localparam int unsigned UNIT_LINK = 0;
+  localparam int unsigned UNIT_IMAGE = P;
+  localparam int unsigned UNIT_CREDIT = P + 1;
+  localparam int unsigned UNIT_REQ = P + 2;
+  localparam int unsigned UNIT_ALIGN = P + 3;
+  localparam int unsigned UNIT_GRANT_TX = P + 4;
+  localparam int unsigned UNIT_MATCH = P + 5;
+  localparam int unsigned UNITS = P + 5 + E;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase <= '0;
-      slot  <= '0;
-    end else begin
-      phase <= phase + 1'b1;
-      if (phase == PHASE_W'(SLOT_CYCLES - 1)) slot <= slot + 1'b1;
-    end
+  logic [PHASE_W-1:0]              phase;
+  logic [ SLOT_W-1:0]              slot;
+  logic [  UNITS-1:0][PHASE_W-1:0] unit_phase;
+  logic [  UNITS-1:0][ SLOT_W-1:0] unit_slot;
+
+  lps_slot_timer u_timer (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .phase(phase),
+      .slot (slot)
+  );
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_timer
+    lps_slot_timer u_timer (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .phase(unit_phase[u]),
+        .slot (unit_slot[u])
+    );
   end
 
   assign slot_start = (phase == PH_RX_SAMPLE);
@@ -105,8 +125,8 @@ module lps_top
     ) u_link_rx (
         .clk       (clk),
         .rst_n     (rst_n),
-        .phase     (phase),
-        .slot      (slot),
+        .phase     (unit_phase[UNIT_LINK+p]),
+        .slot      (unit_slot[UNIT_LINK+p]),
         .rx_valid  (rx_valid[p]),
         .rx_word   (rx_word[p]),
         .global_cfg(global_cfg),
@@ -147,7 +167,7 @@ module lps_top
   ) u_voq_image (
       .clk       (clk),
       .rst_n     (rst_n),
-      .phase     (phase),
+      .phase     (unit_phase[UNIT_IMAGE]),
       .rx_ops    (rx_ops),
       .link_down (link_down),
       .queue_full(queue_full),
@@ -170,7 +190,7 @@ module lps_top
   ) u_credit (
       .clk        (clk),
       .rst_n      (rst_n),
-      .phase      (phase),
+      .phase      (unit_phase[UNIT_CREDIT]),
       .link       (link),
       .global_cfg (global_cfg),
       .commit     (commit),
@@ -198,7 +218,7 @@ module lps_top
   ) u_req (
       .clk         (clk),
       .rst_n       (rst_n),
-      .phase       (phase),
+      .phase       (unit_phase[UNIT_REQ]),
       .global_cfg  (global_cfg),
       .port_cfg    (port_cfg),
       .link        (link),
@@ -218,8 +238,8 @@ module lps_top
     ) u_match (
         .clk          (clk),
         .rst_n        (rst_n),
-        .phase        (phase),
-        .slot         (slot),
+        .phase        (unit_phase[UNIT_MATCH+e]),
+        .slot         (unit_slot[UNIT_MATCH+e]),
         .req_full     (req_full),
         .req_first    (req_first),
         .req_class    (req_class),
@@ -242,8 +262,8 @@ module lps_top
   ) u_align (
       .clk          (clk),
       .rst_n        (rst_n),
-      .phase        (phase),
-      .slot         (slot),
+      .phase        (unit_phase[UNIT_ALIGN]),
+      .slot         (unit_slot[UNIT_ALIGN]),
       .commit       (commit),
       .commit_xbar  (commit_xbar),
       .commit_strobe(commit_strobe),
@@ -261,8 +281,8 @@ module lps_top
   ) u_grant_tx (
       .clk     (clk),
       .rst_n   (rst_n),
-      .phase   (phase),
-      .slot    (slot),
+      .phase   (unit_phase[UNIT_GRANT_TX]),
+      .slot    (unit_slot[UNIT_GRANT_TX]),
       .tx_rec  (tx_rec),
       .link    (link),
       .tx_valid(tx_valid),
@@ -308,6 +328,12 @@ module lps_top
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  for (genvar u = 0; u < UNITS; u++) begin : g_assert_timer
+    a_timer_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      unit_phase[u] == phase && unit_slot[u] == slot);
+  end
+
   a_slot_start_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_start |=> !slot_start [* (SLOT_CYCLES - 1)]);

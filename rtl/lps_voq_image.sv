@@ -131,6 +131,22 @@ module lps_voq_image
   // Inputs
   // ===========================================================================
 
+  // Each input runs its own copy of the slot timer for its queue, prefetch
+  // and bank, so that no phase register drives all 64 inputs.
+  logic [P-1:0][PHASE_W-1:0] input_phase;
+  logic [P-1:0][  SEQ_W-1:0] input_seq;
+
+  for (genvar i = 0; i < P; i++) begin : g_timer
+    lps_slot_timer #(
+        .SLOT_BITS(SEQ_W)
+    ) u_timer (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .phase(input_phase[i]),
+        .slot (input_seq[i])
+    );
+  end
+
   logic    [P-1:0]            res_ready;
   logic    [P-1:0]            res_take;
   logic    [P-1:0]            res_done;
@@ -155,7 +171,7 @@ module lps_voq_image
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
-        .phase     (phase),
+        .phase     (input_phase[i]),
         .rx_ops    (rx_ops[i]),
         .link_down (link_down[i]),
         .res_ready (res_ready[i]),
@@ -170,8 +186,8 @@ module lps_voq_image
     ) u_prefetch (
         .clk       (clk),
         .rst_n     (rst_n),
-        .phase     (phase),
-        .slot_seq  (slot_seq),
+        .phase     (input_phase[i]),
+        .slot_seq  (input_seq[i]),
         .word_valid(rx_ops[i].valid && rx_ops[i].res_valid),
         .word_first(rx_ops[i].res_first),
         .word_seq  (rx_ops[i].seq),
@@ -191,13 +207,13 @@ module lps_voq_image
     ) u_bank (
         .clk        (clk),
         .rst_n      (rst_n),
-        .phase      (phase),
+        .phase      (input_phase[i]),
         .word_op    (word_op),
         .res_grants (res_grants),
         .accept     (input_accept),
         .commit     (input_commit),
         .link_down  (link_down[i]),
-        .sweep_row  (sweep_row),
+        .sweep_row  ({input_seq[i][SWEEP_GROUP_W-1:0], input_phase[i]}),
         .sweep_found(bank_found[i]),
         .image_read (image_request.valid && image_request.in_port == PORT_W'(i)),
         .image_voq  (image_request.voq),
@@ -230,7 +246,7 @@ module lps_voq_image
     // The two inputs take turns, the even one in odd phases. A turn left
     // unused goes to the other input, and a read of the position the other
     // input wants serves both, because a row holds both records.
-    assign owner_even = phase[0];
+    assign owner_even = input_phase[2*k][0];
     assign same_pos = ring_raddr[2*k] == ring_raddr[2*k+1];
 
     assign ring_grant[2*k] = ring_re[2*k] && (owner_even || !ring_re[2*k+1] || same_pos);
@@ -278,6 +294,9 @@ module lps_voq_image
   end
 
   for (genvar p = 0; p < P; p++) begin : g_port_checks
+    a_timer_copy :
+    assert property (input_phase[p] == phase && input_seq[p] == slot_seq);
+
     a_ring_write :
     assert property (ring_wr[p].valid |->
                      phase == PH_TX_DRIVE && ring_wr[p].pos == slot_seq[POS_W-1:0] &&
