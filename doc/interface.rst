@@ -353,7 +353,9 @@ of the current bring-up are ignored.
 In LINK_UP the link goes down when the number of bad words reaches the down
 threshold within the down window. The bad-word count starts at the first bad
 word and is cleared *W* slots later, where *W* is the down window. A down
-threshold of 0 acts as 1.
+threshold of 0 acts as 1. A count that is running when the down window is
+written is cleared *W* slots after its first bad word, with the *W* in effect
+at that word. The new *W* applies to counts that start after the write.
 
 The link is also forced down, whatever the thresholds, when the oldest
 unresolved ring position reaches an age of 120 slots (section 7.3), and when
