@@ -778,6 +778,12 @@ core when ``presetn`` was asserted is carried out or dropped (order free), and
 the handshake returns to idle before the next access starts. An access in the
 first cycle after ``presetn`` is released completes normally.
 
+``irq`` is driven in the ``pclk`` domain through a two-stage synchronizer
+from IRQ_STATUS and IRQ_ENABLE of the core. It follows a change of either
+register within three ``pclk`` cycles, is low while ``presetn`` is low, and
+shows the level of the core again on the second ``pclk`` edge after
+``presetn`` is released.
+
 13. Contention
 ==============
 
