@@ -191,6 +191,25 @@ module lps_req
 
   assign deficit_view = deficit[view];
 
+  // Phase strobes are registered from the next phase, so the phase input
+  // drives these few flops only and the wide enables start at local flops.
+  logic [E-1:0] sample_window;
+  logic [E-1:0] commit_window;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < E; e++) begin
+        sample_window[e] <= PHASE_W'(0) == sample_phase(e);
+        commit_window[e] <= PHASE_W'(0) == commit_phase(e);
+      end
+    end else begin
+      for (int e = 0; e < E; e++) begin
+        sample_window[e] <= phase + PHASE_W'(1) == sample_phase(e);
+        commit_window[e] <= phase + PHASE_W'(1) == commit_phase(e);
+      end
+    end
+  end
+
   always_comb begin
     for (int o = 0; o < P; o++) begin
       port_ok[o] = global_cfg.enable && port_cfg[o].enable && link[o].up;
@@ -292,7 +311,7 @@ module lps_req
   for (genvar e = 0; e < E; e++) begin : g_sample
     logic sample_now;
 
-    assign sample_now = phase == sample_phase(e) && (e == 0 || armed[0]);
+    assign sample_now = sample_window[e] && (e == 0 || armed[0]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -309,7 +328,6 @@ module lps_req
   // Deficit charge and refill
   // ===========================================================================
 
-  logic         [E-1:0]        commit_window;
   logic         [C-1:1][P-1:0] seen_now;
   logic         [P-1:0]        charge_valid;
   logic         [P-1:0][C-1:1] charge_hit;
@@ -319,12 +337,6 @@ module lps_req
   deficit_set_t                next_charged;
   deficit_set_t                next_idle;
   deficit_set_t                deficit_next;
-
-  always_comb begin
-    for (int e = 0; e < E; e++) begin
-      commit_window[e] = phase == commit_phase(e);
-    end
-  end
 
   assign seen_now = weighted_seen[view];
 
@@ -378,7 +390,8 @@ module lps_req
   logic [P-1:0][P-1:0] bad_class;
   logic [P-1:0][P-1:0] weighted_class;
   logic [E-1:0]        commit_any;
-  logic [E-1:0]        sample_window;
+  logic [E-1:0]        at_sample;
+  logic [E-1:0]        at_commit;
   logic [E-1:0]        own_view;
 
   always_comb begin
@@ -400,9 +413,10 @@ module lps_req
     end
 
     for (int e = 0; e < E; e++) begin
-      sample_window[e] = phase == sample_phase(e);
-      own_view[e]      = view == engine_sel_t'(e);
-      commit_any[e]    = 1'b0;
+      at_sample[e]  = phase == sample_phase(e);
+      at_commit[e]  = phase == commit_phase(e);
+      own_view[e]   = view == engine_sel_t'(e);
+      commit_any[e] = 1'b0;
       for (int o = 0; o < P; o++) begin
         commit_any[e] |= commit_xbar[e][o].valid;
       end
@@ -425,18 +439,24 @@ module lps_req
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(commit_any));
 
   a_charge_in_commit_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) (charge_valid != '0) |-> (commit_window != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) (charge_valid != '0) |-> (at_commit != '0));
+
+  a_sample_window_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) sample_window == at_sample);
+
+  a_commit_window_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_window == at_commit);
 
   for (genvar e = 0; e < E; e++) begin : g_commit_check
     a_commit_in_phase :
-    assert property (@(posedge clk) disable iff (!rst_n) commit_any[e] |-> commit_window[e]);
+    assert property (@(posedge clk) disable iff (!rst_n) commit_any[e] |-> at_commit[e]);
 
     // deficit sets
     a_own_set_at_sample :
-    assert property (@(posedge clk) disable iff (!rst_n) sample_window[e] |-> own_view[e]);
+    assert property (@(posedge clk) disable iff (!rst_n) at_sample[e] |-> own_view[e]);
 
     a_own_set_at_commit :
-    assert property (@(posedge clk) disable iff (!rst_n) commit_window[e] |-> own_view[e]);
+    assert property (@(posedge clk) disable iff (!rst_n) at_commit[e] |-> own_view[e]);
 
     a_other_set_held :
     assert property (@(posedge clk) disable iff (!rst_n) !own_view[e] |=> $stable(deficit[e]));
