@@ -54,6 +54,15 @@ module lps_match
 
   typedef logic [P*P-1:0] matrix_t;
 
+  // registered step strobes
+  localparam int unsigned STROBE_SAMPLE = 0;
+  localparam int unsigned STROBE_GRANT = 1;
+  localparam int unsigned STROBE_ACCEPT = 2;
+  localparam int unsigned STROBE_GRANT1 = 3;
+  localparam int unsigned STROBE_ACCEPT1 = 4;
+  localparam int unsigned STROBE_COMMIT = 5;
+  localparam int unsigned STROBES = 6;
+
   if (P < 4 || P > (1 << PORT_W) || (1 << INDEX_W) != P) begin : g_check_ports
     $error("lps_match: ports must be a power of two from 4 to 64");
   end
@@ -129,19 +138,48 @@ module lps_match
   // Step decode
   // ===========================================================================
 
-  step_e step;
-  logic  sampling;
-  logic  grant_step;
-  logic  accept_step;
-  logic  later_iteration;
-  logic  commit_phase;
+  // The strobes are registered from the next step, so the phase input drives
+  // these few flops only and the wide enables start at local flops.
+  function automatic logic [STROBES-1:0] step_strobes(input step_e at_step);
+    logic [STROBES-1:0] strobes;
+    strobes[STROBE_SAMPLE]  = at_step == STEP_SAMPLE;
+    strobes[STROBE_GRANT]   = at_step inside {STEP_GRANT1, STEP_GRANT2, STEP_GRANT3};
+    strobes[STROBE_ACCEPT]  = at_step inside {STEP_ACCEPT1, STEP_ACCEPT2, STEP_ACCEPT3};
+    strobes[STROBE_GRANT1]  = at_step == STEP_GRANT1;
+    strobes[STROBE_ACCEPT1] = at_step == STEP_ACCEPT1;
+    strobes[STROBE_COMMIT]  = at_step == STEP_COMMIT;
+    return strobes;
+  endfunction
 
-  assign step = step_e'(phase - SAMPLE_PHASE);
-  assign sampling = (step == STEP_SAMPLE);
-  assign grant_step = (step == STEP_GRANT1) || (step == STEP_GRANT2) || (step == STEP_GRANT3);
-  assign accept_step = (step == STEP_ACCEPT1) || (step == STEP_ACCEPT2) || (step == STEP_ACCEPT3);
-  assign later_iteration = (step != STEP_GRANT1);
-  assign commit_phase = (phase == COMMIT_PHASE);
+  step_e               step;
+  step_e               next_step;
+  logic  [STROBES-1:0] strobe;
+  logic                sampling;
+  logic                grant_step;
+  logic                accept_step;
+  logic                first_grant;
+  logic                first_accept;
+  logic                later_iteration;
+  logic                commit_phase;
+
+  assign step      = step_e'(phase - SAMPLE_PHASE);
+  assign next_step = step_e'(phase + PHASE_W'(1) - SAMPLE_PHASE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobe <= step_strobes(step_e'(PHASE_W'(0) - SAMPLE_PHASE));
+    end else begin
+      strobe <= step_strobes(next_step);
+    end
+  end
+
+  assign sampling        = strobe[STROBE_SAMPLE];
+  assign grant_step      = strobe[STROBE_GRANT];
+  assign accept_step     = strobe[STROBE_ACCEPT];
+  assign first_grant     = strobe[STROBE_GRANT1];
+  assign first_accept    = strobe[STROBE_ACCEPT1];
+  assign later_iteration = !first_grant;
+  assign commit_phase    = strobe[STROBE_COMMIT];
 
   // ===========================================================================
   // State
@@ -176,10 +214,16 @@ module lps_match
   logic [          P-1:0][INDEX_W-1:0]        grant_start_now;
   logic [          P-1:0][INDEX_W-1:0]        accept_start_now;
 
-  // Engine B samples m^B_s in phase 0 of slot s + 1, so its diagonal test
-  // uses the previous slot number.
-  assign sample_slot = (ENGINE == 0) ? slot[DIAG_SLOT_W-1:0]
-                                     : slot[DIAG_SLOT_W-1:0] - DIAG_SLOT_W'(1);
+  // The slot number is taken in the cycle before sampling. Engine B samples
+  // m^B_s in phase 0 of slot s + 1, so that cycle is still in slot s. The
+  // reset value stands for the slot before slot 0, which is never diagonal.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_slot <= '1;
+    end else if (next_step == STEP_SAMPLE) begin
+      sample_slot <= slot[DIAG_SLOT_W-1:0];
+    end
+  end
 
   assign diagonal_now = (sample_slot[DIAG_LOW_W-1:0] == '0);
   assign rotation = sample_slot[DIAG_SLOT_W-1:DIAG_LOW_W];
@@ -214,7 +258,7 @@ module lps_match
     end else if (sampling) begin
       grant_start  <= grant_start_now;
       accept_start <= accept_start_now;
-    end else if (step == STEP_ACCEPT1) begin
+    end else if (first_accept) begin
       grant_start  <= grant_ptr;
       accept_start <= accept_ptr;
     end
@@ -300,7 +344,7 @@ module lps_match
       offer_first <= '0;
     end else if (grant_step) begin
       offer_valid <= granted & ~output_matched;
-      offer_first <= (offer_first & output_matched) | ({P{step == STEP_GRANT1}} & ~output_matched);
+      offer_first <= (offer_first & output_matched) | ({P{first_grant}} & ~output_matched);
       for (int b = 0; b < CLASS_W; b++) begin
         offer_class[b] <= (offer_class[b] & output_matched) | (granted_class[b] & ~output_matched);
       end
@@ -388,7 +432,7 @@ module lps_match
           accept[i].valid    <= 1'b1;
           accept[i].out_port <= PORT_W'(chosen_output[i]);
           accept[i].tclass   <= chosen_class[i];
-          accept_first[i]    <= (step == STEP_ACCEPT1);
+          accept_first[i]    <= first_accept;
         end
       end
     end
@@ -525,12 +569,19 @@ module lps_match
   assert property (@(posedge clk) disable iff (!rst_n)
     (step == STEP_GRANT2) |-> (grant_start == grant_ptr) && (accept_start == accept_ptr));
 
+  a_strobes_follow_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) strobe == step_strobes(step));
+
+  a_sample_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sampling |-> sample_slot == slot[DIAG_SLOT_W-1:0] - DIAG_SLOT_W'(ENGINE != 0));
+
   a_commit_phase_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !commit_phase |-> !commit_strobe && !(|commit_valid) && !(|xbar_valid));
+    phase != COMMIT_PHASE |-> !commit_strobe && !(|commit_valid) && !(|xbar_valid));
 
   a_accept_held :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_phase |=> $stable(accept));
+  assert property (@(posedge clk) disable iff (!rst_n) phase == COMMIT_PHASE |=> $stable(accept));
 `endif
 
 endmodule
