@@ -77,6 +77,37 @@ module lps_credit
   end else begin : g_credit
 
     // =========================================================================
+    // Phase strobes
+    // =========================================================================
+
+    // The strobes are registered from the next phase, so the phase input
+    // drives these few flops only and the wide selects start at local flops.
+    logic               at_cancel_a;
+    logic               at_cancel_b;
+    logic               at_commit_b;
+    logic               word_slot;
+    logic               add_slot;
+    logic [PHASE_W-1:0] next_phase;
+
+    assign next_phase = phase + PHASE_W'(1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        at_cancel_a <= PHASE_W'(0) == PH_CANCEL_A;
+        at_cancel_b <= PHASE_W'(0) == PH_CANCEL_B;
+        at_commit_b <= PHASE_W'(0) == PH_COMMIT_B;
+        word_slot   <= PHASE_W'(0) == PH_WORD;
+        add_slot    <= PHASE_W'(0) == PH_ADD;
+      end else begin
+        at_cancel_a <= next_phase == PH_CANCEL_A;
+        at_cancel_b <= next_phase == PH_CANCEL_B;
+        at_commit_b <= next_phase == PH_COMMIT_B;
+        word_slot   <= next_phase == PH_WORD;
+        add_slot    <= next_phase == PH_ADD;
+      end
+    end
+
+    // =========================================================================
     // Return events
     // =========================================================================
 
@@ -95,7 +126,7 @@ module lps_credit
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cancel_b <= '0;
-      end else if (phase == PH_CANCEL_A) begin
+      end else if (at_cancel_a) begin
         cancel_b <= cancelled[E-1];
       end
     end
@@ -103,8 +134,8 @@ module lps_credit
     always_comb begin
       for (int i = 0; i < P; i++) begin
         event_next[i] = res_grant(res_evt[i], 1'b0);
-        if (phase == PH_CANCEL_A) event_next[i] = cancelled[0][i];
-        if (phase == PH_CANCEL_B) event_next[i] = cancel_b[i];
+        if (at_cancel_a) event_next[i] = cancelled[0][i];
+        if (at_cancel_b) event_next[i] = cancel_b[i];
       end
     end
 
@@ -198,11 +229,8 @@ module lps_credit
     logic             [P-1:0][C-1:0]           word_empty;
     logic             [P-1:0]                  was_up;
     logic             [P-1:0]                  came_up;
-    logic                                      word_slot;
-
     // Words take effect at the edge ending the engine A commit phase, after
     // the commit of m(s) and before the sampling of m(s+1).
-    assign word_slot = phase == PH_WORD;
 
     always_comb begin
       for (int o = 0; o < P; o++) begin
@@ -243,9 +271,6 @@ module lps_credit
 
     // The sum of slot s closes at the add in phase 5 of slot s + 1. The part
     // counts loaded at that edge belong to phase 3, which carries no event.
-    logic add_slot;
-
-    assign add_slot = phase == PH_ADD;
 
     always_comb begin
       for (int o = 0; o < P; o++) begin
@@ -343,8 +368,8 @@ module lps_credit
     // Its select is the early crossbar entry, and the late valid bits only
     // gate the result.
     always_comb begin
-      commit_engine = (phase == PH_COMMIT_B) ? commit[E-1] : commit[0];
-      xbar_engine   = (phase == PH_COMMIT_B) ? commit_xbar[E-1] : commit_xbar[0];
+      commit_engine = at_commit_b ? commit[E-1] : commit[0];
+      xbar_engine   = at_commit_b ? commit_xbar[E-1] : commit_xbar[0];
       for (int o = 0; o < P; o++) begin
         consume[o] = commit_xbar[0][o].valid || commit_xbar[E-1][o].valid
                    ? C'(1) << commit_engine[xbar_engine[o].in_port[INDEX_W-1:0]].tclass : '0;
@@ -553,6 +578,12 @@ module lps_credit
         for (int o = 0; o < P; o++) engine_commits[e] |= commit_xbar[e][o].valid;
       end
     end
+
+    a_strobes_follow_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      g_credit.at_cancel_a == (phase == PH_CANCEL_A) && g_credit.at_cancel_b == (phase == PH_CANCEL_B)
+      && g_credit.at_commit_b == (phase == PH_COMMIT_B) && g_credit.word_slot == (phase == PH_WORD)
+      && g_credit.add_slot == (phase == PH_ADD));
 
     a_cancel_in_last_phase :
     assert property (@(posedge clk) disable iff (!rst_n) (|cancelled) |-> phase == PH_CANCEL_A);
