@@ -7,7 +7,8 @@ SBY ?= sby
 FORMAL_DIR    := $(abspath $(BUILD))/formal
 FORMAL_SBY    := dv/formal/lps_formal.sby
 FORMAL_TASKS  := one_to_one count_safety one_to_one_two_engines count_safety_two_engines \
-                 diagonal service_bound service_cover
+                 diagonal service_bound service_cover \
+                 diagonal_two_engines service_bound_two_engines service_cover_two_engines
 FORMAL_RTL    := rtl/lps_pkg.sv rtl/lps_rr_arb.sv rtl/lps_req.sv rtl/lps_match.sv
 FORMAL_SRCS   := $(FORMAL_RTL) dv/formal/lps_formal_harness.sv
 FORMAL_SEEDS  := formal-granite formal-harbor formal-lantern formal-meadow

@@ -12,31 +12,39 @@ one_to_one_two_engines
 count_safety_two_engines
 diagonal
 service_bound
-service_cover
+service_cover cover
+diagonal_two_engines
+service_bound_two_engines
+service_cover_two_engines cover
 
 [options]
-~service_cover: mode prove
-service_cover: mode cover
+~cover: mode prove
+cover: mode cover
 timeout 600
-service_cover: depth 40
+cover: depth 40
 one_to_one: depth 12
 count_safety: depth 12
 one_to_one_two_engines: depth 12
 count_safety_two_engines: depth 12
 diagonal: depth 12
 service_bound: depth 20
+diagonal_two_engines: depth 12
+service_bound_two_engines: depth 20
 
 [engines]
 smtbmc yices
 
 [script]
-one_to_one: read_slang -DFORMAL -DSYNTHESIS -G MASK_PER_SLOT=0 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
-count_safety: read_slang -DFORMAL -DSYNTHESIS -G MASK_PER_SLOT=0 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
-one_to_one_two_engines: read_slang -DFORMAL -DSYNTHESIS -G MASK_PER_SLOT=0 -G ENGINES=2 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
-count_safety_two_engines: read_slang -DFORMAL -DSYNTHESIS -G MASK_PER_SLOT=0 -G ENGINES=2 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+one_to_one: read_slang -DFORMAL -DSYNTHESIS -G MASK_MODE=0 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+count_safety: read_slang -DFORMAL -DSYNTHESIS -G MASK_MODE=0 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+one_to_one_two_engines: read_slang -DFORMAL -DSYNTHESIS -G MASK_MODE=0 -G ENGINES=2 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+count_safety_two_engines: read_slang -DFORMAL -DSYNTHESIS -G MASK_MODE=0 -G ENGINES=2 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
 diagonal: read_slang -DFORMAL -DSYNTHESIS lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
 service_bound: read_slang -DFORMAL -DSYNTHESIS lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
 service_cover: read_slang -DFORMAL -DSYNTHESIS lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+diagonal_two_engines: read_slang -DFORMAL -DSYNTHESIS -G MASK_MODE=2 -G ENGINES=2 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+service_bound_two_engines: read_slang -DFORMAL -DSYNTHESIS -G MASK_MODE=2 -G ENGINES=2 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
+service_cover_two_engines: read_slang -DFORMAL -DSYNTHESIS -G MASK_MODE=2 -G ENGINES=2 lps_pkg.sv lps_rr_arb.sv lps_req.sv lps_match.sv lps_formal_harness.sv --top lps_formal_harness
 prep -top lps_formal_harness
 one_to_one: chformal -assert -remove lps_formal_harness/a_count_safety lps_formal_harness/a_diagonal_grant lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
 count_safety: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_diagonal_grant lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
@@ -48,6 +56,11 @@ service_bound: chformal -assert -remove lps_formal_harness/a_commit_form lps_for
 service_bound: chformal -assert -assert2assume lps_formal_harness/a_diagonal_grant
 service_cover: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
 service_cover: chformal -assert -assert2assume lps_formal_harness/a_diagonal_grant
+diagonal_two_engines: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
+service_bound_two_engines: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety
+service_bound_two_engines: chformal -assert -assert2assume lps_formal_harness/a_diagonal_grant
+service_cover_two_engines: chformal -assert -remove lps_formal_harness/a_commit_form lps_formal_harness/a_one_to_one lps_formal_harness/a_count_safety lps_formal_harness/a_service_bound lps_formal_harness/a_wait_since_diagonal
+service_cover_two_engines: chformal -assert -assert2assume lps_formal_harness/a_diagonal_grant
 
 [files]
 ../../rtl/lps_pkg.sv

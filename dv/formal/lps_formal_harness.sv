@@ -8,7 +8,7 @@ module lps_formal_harness
     parameter int unsigned ENGINES = 1,
     parameter int unsigned IMAGE_W = 2,
     parameter int unsigned SERVICE_BOUND = 16,
-    parameter bit MASK_PER_SLOT = 1'b1,
+    parameter int unsigned MASK_MODE = 1,
     localparam lps_cfg_t CFG = '{
         ports: LPS_CFG_FORMAL.ports,
         classes: LPS_CFG_FORMAL.classes,
@@ -82,6 +82,35 @@ module lps_formal_harness
   end
 
   // ===========================================================================
+  // Engine phases
+  // ===========================================================================
+
+  // Both engines validate 7 cycles after they sample, and each samples 4
+  // cycles after the other.
+  localparam int unsigned OTHER_SAMPLE_DELAY =
+      (SLOT_CYCLES + int'(PH_SAMPLE_B) - int'(PH_SAMPLE_A)) % SLOT_CYCLES;
+
+  function automatic logic [PHASE_W-1:0] sample_phase(int unsigned engine);
+    return (engine == 0) ? PH_SAMPLE_A : PH_SAMPLE_B;
+  endfunction
+
+  function automatic logic [PHASE_W-1:0] commit_phase(int unsigned engine);
+    return (engine == 0) ? PH_COMMIT_A : PH_COMMIT_B;
+  endfunction
+
+  logic                     sampling;
+  logic [E-1:0][SLOT_W-1:0] matching_index;
+
+  // Matching B of slot s samples in slot s + 1.
+  always_comb begin
+    sampling = 1'b0;
+    for (int e = 0; e < E; e++) begin
+      if (phase == sample_phase(e)) sampling = 1'b1;
+      matching_index[e] = slot - SLOT_W'(e);
+    end
+  end
+
+  // ===========================================================================
   // Links, enables and egress masks
   // ===========================================================================
 
@@ -106,12 +135,31 @@ module lps_formal_harness
     end
   end
 
-  // The service bound needs masks that change only when the link words are
-  // decoded. The other proofs clear MASK_PER_SLOT and take a new mask in
-  // every cycle.
+  // Egress mask changes
+  localparam int unsigned MASK_ANY_CYCLE = 0;
+  localparam int unsigned MASK_PER_SLOT = 1;
+  localparam int unsigned MASK_CREDIT = 2;
+
+  logic validating;
+
+  always_comb begin
+    validating = 1'b0;
+    for (int e = 0; e < E; e++) begin
+      if (phase == commit_phase(e)) validating = 1'b1;
+    end
+  end
+
+  // The service bound needs masks that never open between a validation and
+  // the next sampling. MASK_PER_SLOT takes XOFF from the word of each slot.
+  // MASK_CREDIT lets the mask change in any cycle but only close after a
+  // validation, as credits that are consumed at a commit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) class_ok <= '0;
-    else if (!MASK_PER_SLOT || phase == PHASE_W'(PH_RX_OPS - 1)) class_ok <= class_ok_next;
+    else if (MASK_MODE == MASK_ANY_CYCLE) class_ok <= class_ok_next;
+    else if (MASK_MODE == MASK_PER_SLOT) begin
+      if (phase == PHASE_W'(PH_RX_OPS - 1)) class_ok <= class_ok_next;
+    end else if (validating) class_ok <= class_ok & class_ok_next;
+    else class_ok <= class_ok_next;
   end
 
   for (genvar e = 0; e < E; e++) begin : g_credit
@@ -125,6 +173,7 @@ module lps_formal_harness
   logic       [P-1:0][P-1:0][      C-1:0][IMAGE_W-1:0] count;
   logic       [P-1:0][P-1:0][      C-1:0]              nonempty;
   logic       [P-1:0][P-1:0][      C-1:0]              committed;
+  logic       [E-1:0][P-1:0][      P-1:0][      C-1:0] committed_by;
   logic                                                window_open;
 
   lps_grant_t [E-1:0][P-1:0]                           accept;
@@ -135,7 +184,7 @@ module lps_formal_harness
 
   // Operations stop in the cycle of a commit, so that the next sampling sees
   // the image exactly as validated less the commit.
-  assign window_open = (phase != PH_COMMIT_A) && (E == 1 || phase != PH_COMMIT_B);
+  assign window_open = !validating;
 
   // Commit decode
   logic [E-1:0][P-1:0][PORT_INDEX_W-1:0] commit_output;
@@ -147,14 +196,17 @@ module lps_formal_harness
   end
 
   always_comb begin
-    committed = '0;
+    committed    = '0;
+    committed_by = '0;
     for (int e = 0; e < E; e++) begin
       for (int i = 0; i < P; i++) begin
         for (int o = 0; o < P; o++) begin
           for (int c = 0; c < C; c++) begin
             if (commit[e][i].valid && commit[e][i].out_port == PORT_W'(o) &&
-                commit[e][i].tclass == CLASS_W'(c))
-              committed[i][o][c] = 1'b1;
+                commit[e][i].tclass == CLASS_W'(c)) begin
+              committed[i][o][c]       = 1'b1;
+              committed_by[e][i][o][c] = 1'b1;
+            end
           end
         end
       end
@@ -282,7 +334,9 @@ module lps_formal_harness
   logic [TRACKED-1:0][VOQ_INDEX_W-1:0] tracked_voq;
   logic [TRACKED-1:0]                  tracked_premise;
   logic [TRACKED-1:0]                  tracked_commit;
-  logic [TRACKED-1:0]                  premise_sampled;
+  logic [TRACKED-1:0][          E-1:0] tracked_commit_by;
+  logic [TRACKED-1:0][          E-1:0] premise_sampled;
+  logic [TRACKED-1:0][          E-1:0] premise_held;
   logic [TRACKED-1:0][     WAIT_W-1:0] waited;
 
 `ifdef FORMAL
@@ -293,40 +347,56 @@ module lps_formal_harness
   end
 `endif
 
-  logic [VOQS-1:0] premise_flat;
-  logic [VOQS-1:0] committed_flat;
-  logic [VOQS-1:0] nonempty_flat;
+  logic [VOQS-1:0]           premise_flat;
+  logic [VOQS-1:0]           committed_flat;
+  logic [   E-1:0][VOQS-1:0] committed_by_flat;
+  logic [VOQS-1:0]           nonempty_flat;
 
-  assign premise_flat   = premise;
-  assign committed_flat = committed;
-  assign nonempty_flat  = nonempty;
+  assign premise_flat      = premise;
+  assign committed_flat    = committed;
+  assign committed_by_flat = committed_by;
+  assign nonempty_flat     = nonempty;
 
   // VOQ index {input, output, class}, as in the packed image arrays
   logic [TRACKED-1:0][ PORT_INDEX_W-1:0] tracked_input;
   logic [TRACKED-1:0][ PORT_INDEX_W-1:0] tracked_output;
   logic [TRACKED-1:0][CLASS_INDEX_W-1:0] tracked_class;
   logic [TRACKED-1:0]                    tracked_nonempty;
-  logic [TRACKED-1:0]                    tracked_credit;
+  logic [TRACKED-1:0][            E-1:0] tracked_credit;
 
   for (genvar t = 0; t < TRACKED; t++) begin : g_tracked_bits
     assign {tracked_input[t], tracked_output[t], tracked_class[t]} = tracked_voq[t];
     assign tracked_premise[t] = premise_flat[tracked_voq[t]];
     assign tracked_commit[t] = committed_flat[tracked_voq[t]];
     assign tracked_nonempty[t] = nonempty_flat[tracked_voq[t]];
-    assign tracked_credit[t] = credit_ok[0][tracked_output[t]][tracked_class[t]];
+    for (genvar e = 0; e < E; e++) begin : g_engine_bits
+      assign tracked_commit_by[t][e] = committed_by_flat[e][tracked_voq[t]];
+      assign tracked_credit[t][e] = credit_ok[e][tracked_output[t]][tracked_class[t]];
+    end
   end
 
-  // Premise matchings in a row without a grant
+  // Premise matchings in a row without a grant. With two engines a matching
+  // counts only while the premise also holds at the other engine's sampling
+  // before its validation, so that the run of premise slots has no gap.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       premise_sampled <= '0;
+      premise_held    <= '0;
       waited          <= '0;
     end else begin
-      if (phase == PH_SAMPLE_A) premise_sampled <= tracked_premise;
-      if (phase == PH_COMMIT_A) begin
-        for (int t = 0; t < TRACKED; t++) begin
-          if (!premise_sampled[t] || tracked_commit[t]) waited[t] <= '0;
-          else if (waited[t] != WAIT_W'(SERVICE_BOUND)) waited[t] <= waited[t] + 1'b1;
+      for (int t = 0; t < TRACKED; t++) begin
+        for (int e = 0; e < E; e++) begin
+          if (phase == sample_phase(e)) begin
+            premise_sampled[t][e] <= tracked_premise[t];
+            premise_held[t][e]    <= tracked_premise[t];
+          end else if (sampling && !tracked_premise[t]) begin
+            premise_held[t][e] <= 1'b0;
+          end
+
+          if (phase == commit_phase(e)) begin
+            if (!premise_held[t][e] || tracked_commit[t]) waited[t] <= '0;
+            else if (waited[t] != WAIT_W'(SERVICE_BOUND)) waited[t] <= waited[t] + 1'b1;
+          end
         end
       end
     end
@@ -340,52 +410,69 @@ module lps_formal_harness
   // matching with shift k.
   localparam int unsigned HALF_P = P / 2;
 
-  logic                    diagonal_sampled;
-  logic [PORT_INDEX_W-1:0] shift_sampled;
-  logic [     TRACKED-1:0] diagonal_due;
+  logic [      E-1:0]                   diagonal_sampled;
+  logic [      E-1:0][PORT_INDEX_W-1:0] shift_sampled;
+  logic [TRACKED-1:0][           E-1:0] diagonal_due;
 
   // Shift of each sampling
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      diagonal_sampled <= 1'b0;
+      diagonal_sampled <= '0;
       shift_sampled    <= '0;
-    end else if (phase == PH_SAMPLE_A) begin
-      diagonal_sampled <= (slot % SLOT_W'(HALF_P)) == 0;
-      shift_sampled    <= PORT_INDEX_W'(slot / SLOT_W'(HALF_P));
+    end else begin
+      for (int e = 0; e < E; e++) begin
+        if (phase == sample_phase(e)) begin
+          diagonal_sampled[e] <= (matching_index[e] % SLOT_W'(HALF_P)) == 0;
+          shift_sampled[e]    <= PORT_INDEX_W'(matching_index[e] / SLOT_W'(HALF_P));
+        end
+      end
     end
   end
 
   // Grants owed at validation
   for (genvar t = 0; t < TRACKED; t++) begin : g_diagonal
-    assign diagonal_due[t] = phase == PH_COMMIT_A && diagonal_sampled && premise_sampled[t] &&
-                             tracked_output[t] == tracked_input[t] + shift_sampled &&
-                             tracked_nonempty[t] && tracked_credit[t];
+    for (genvar e = 0; e < E; e++) begin : g_engine
+      assign diagonal_due[t][e] = phase == commit_phase(
+          e
+      ) && diagonal_sampled[e] && premise_sampled[t][e] && tracked_output[t] ==
+          tracked_input[t] + shift_sampled[e] && tracked_nonempty[t] && tracked_credit[t][e];
+    end
   end
 
-  // Matchings since the last diagonal of the tracked shift, taken from the
-  // slot number. This bound on the wait counter only serves to make the
-  // service bound inductive.
-  localparam int unsigned DIAGONAL_PERIOD = P * HALF_P;
+  // Matchings validated since the last diagonal of the tracked shift in the
+  // last engine, taken from the slot number. Matchings are numbered in the
+  // order of validation, A before B for one slot index. This bound on the
+  // wait counter only serves to make the service bound inductive.
+  localparam int unsigned DIAGONAL_PERIOD = E * P * HALF_P;
   localparam int unsigned PERIOD_W = $clog2(DIAGONAL_PERIOD);
 
   logic [ SLOT_W-1:0]               counted_slot;
+  logic [ SLOT_W-1:0]               counted_matching;
   logic [TRACKED-1:0][PERIOD_W-1:0] since_diagonal;
+  logic [TRACKED-1:0]               waited_in_bound;
   logic                             waited_ok;
 
   assign counted_slot = slot - ((phase > PH_COMMIT_A) ? SLOT_W'(1) : SLOT_W'(2));
+  assign counted_matching = SLOT_W'(E) * counted_slot +
+                            ((E == 2 && phase <= PH_COMMIT_A) ? SLOT_W'(1) : SLOT_W'(0));
 
   for (genvar t = 0; t < TRACKED; t++) begin : g_since
     logic [PORT_INDEX_W-1:0] shift;
     assign shift = tracked_output[t] - tracked_input[t];
-    assign since_diagonal[t] = PERIOD_W'(counted_slot - SLOT_W'(HALF_P) * SLOT_W'(shift));
+    assign since_diagonal[t] = PERIOD_W'(counted_matching - SLOT_W'(E * HALF_P) * SLOT_W'(shift) -
+                                         SLOT_W'(E - 1));
   end
 
+  // With one engine a diagonal found empty adds one more matching to the
+  // wait. With two, the diagonal of engine B follows a grant of engine A or
+  // a sampling of A without the premise, so it leaves at most one.
   always_comb begin
-    waited_ok = 1'b1;
     for (int t = 0; t < TRACKED; t++) begin
-      if (waited[t] > WAIT_W'(DIAGONAL_PERIOD)) waited_ok = 1'b0;
-      if (since_diagonal[t] != '0 && waited[t] > WAIT_W'(since_diagonal[t])) waited_ok = 1'b0;
+      if (since_diagonal[t] == '0)
+        waited_in_bound[t] = waited[t] <= WAIT_W'(E == 1 ? DIAGONAL_PERIOD : 1);
+      else waited_in_bound[t] = waited[t] <= WAIT_W'(since_diagonal[t]);
     end
+    waited_ok = &waited_in_bound;
   end
 
   // ===========================================================================
@@ -403,7 +490,7 @@ module lps_formal_harness
     commit_form_ok = 1'b1;
     one_to_one_ok  = 1'b1;
     for (int e = 0; e < E; e++) begin
-      if (commit_strobe[e] && phase != (e == 0 ? PH_COMMIT_A : PH_COMMIT_B)) commit_form_ok = 1'b0;
+      if (commit_strobe[e] && phase != commit_phase(e)) commit_form_ok = 1'b0;
       for (int i = 0; i < P; i++) begin
         if (commit[e][i].valid && (!commit_strobe[e] || commit[e][i] != accept[e][i] ||
                                    commit[e][i].out_port >= PORT_W'(P) ||
@@ -435,7 +522,9 @@ module lps_formal_harness
     diagonal_ok   = 1'b1;
     for (int t = 0; t < TRACKED; t++) begin
       if (waited[t] >= WAIT_W'(SERVICE_BOUND)) service_ok = 1'b0;
-      if (diagonal_due[t] && !tracked_commit[t]) diagonal_ok = 1'b0;
+      for (int e = 0; e < E; e++) begin
+        if (diagonal_due[t][e] && !tracked_commit_by[t][e]) diagonal_ok = 1'b0;
+      end
     end
     for (int i = 0; i < P; i++) begin
       for (int o = 0; o < P; o++) begin
@@ -451,9 +540,9 @@ module lps_formal_harness
       a_commit_form : assert (commit_form_ok);
       a_one_to_one : assert (one_to_one_ok);
       a_count_safety : assert (count_safe_ok);
-      a_diagonal_grant : assert (E == 2 || diagonal_ok);
-      a_service_bound : assert (E == 2 || service_ok);
-      a_wait_since_diagonal : assert (E == 2 || waited_ok);
+      a_diagonal_grant : assert (diagonal_ok);
+      a_service_bound : assert (service_ok);
+      a_wait_since_diagonal : assert (waited_ok);
     end
   end
 
@@ -461,8 +550,14 @@ module lps_formal_harness
   // Reachability of the service proof under its assumptions
   always_comb begin
     if (rst_n) begin
-      c_diagonal_grant : cover (diagonal_due[0] && tracked_commit[0]);
+      c_diagonal_grant : cover (diagonal_due[0][0] && tracked_commit_by[0][0]);
       c_long_wait : cover (waited[0] == WAIT_W'(3));
+    end
+  end
+
+  if (E == 2) begin : g_cover_b
+    always_comb begin
+      if (rst_n) c_diagonal_grant_b : cover (diagonal_due[0][1] && tracked_commit_by[0][1]);
     end
   end
 `endif
@@ -474,8 +569,9 @@ module lps_formal_harness
 `ifndef FORMAL
   for (genvar e = 0; e < E; e++) begin : g_sva_engine
     p_commit_phase :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      commit_strobe[e] |-> phase == (e == 0 ? PH_COMMIT_A : PH_COMMIT_B));
+    assert property (@(posedge clk) disable iff (!rst_n) commit_strobe[e] |-> phase == commit_phase(
+        e
+    ));
 
     for (genvar i = 0; i < P; i++) begin : g_sva_input
       p_commit_accepted :
@@ -524,17 +620,26 @@ module lps_formal_harness
     end
   end
 
-  for (genvar t = 0; t < TRACKED && E == 1; t++) begin : g_sva_tracked
-    p_diagonal_grant :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      phase == PH_SAMPLE_A && (slot % SLOT_W'(HALF_P)) == 0 && tracked_premise[t] &&
-      tracked_output[t] == tracked_input[t] + PORT_INDEX_W'(slot / SLOT_W'(HALF_P)) ##VALIDATE_DELAY
-      tracked_nonempty[t] && tracked_credit[t] |-> tracked_commit[t]);
+  for (genvar t = 0; t < TRACKED; t++) begin : g_sva_tracked
+    for (genvar e = 0; e < E; e++) begin : g_sva_engine
+      p_diagonal_grant :
+      assert property (@(posedge clk) disable iff (!rst_n) phase == sample_phase(
+          e
+      ) && (matching_index[e] % SLOT_W'(HALF_P)) == 0 && tracked_premise[t] &&
+          tracked_output[t] == tracked_input[t] + PORT_INDEX_W'(matching_index[e] / SLOT_W'(HALF_P))
+          ##VALIDATE_DELAY tracked_nonempty[t] && tracked_credit[t][e] |-> tracked_commit_by[t][e]);
 
-    p_service_bound :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      phase == PH_SAMPLE_A && tracked_premise[t] &&
-      waited[t] == WAIT_W'(SERVICE_BOUND - 1) |-> ##VALIDATE_DELAY tracked_commit[t]);
+      // The other engine samples once between a sampling and its validation.
+      p_service_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) phase == sample_phase(
+          e
+      ) && tracked_premise[t] ##OTHER_SAMPLE_DELAY(E == 1 || tracked_premise[t])
+          ##(VALIDATE_DELAY-OTHER_SAMPLE_DELAY) waited[t] == WAIT_W'(SERVICE_BOUND - 1) |->
+          tracked_commit[t]);
+    end
+
+    p_wait_since_diagonal :
+    assert property (@(posedge clk) disable iff (!rst_n) waited_in_bound[t]);
   end
 `endif
 

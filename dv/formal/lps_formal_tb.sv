@@ -16,6 +16,9 @@ module lps_formal_tb
   localparam int unsigned CLK_HALF = 1000;
   localparam int unsigned RESET_CYCLES = 3;
 
+  // XOFF masks with one engine, credit masks with two
+  localparam int unsigned MASK_MODE = (ENGINES == 1) ? 1 : 2;
+
   logic                                            clk;
   logic                                            rst_n;
   logic [P-1:0][P-1:0][        C-1:0]              arrival;
@@ -26,8 +29,9 @@ module lps_formal_tb
   logic [P-1:0][  3:1][QUANTUM_W-1:0]              quantum;
 
   lps_formal_harness #(
-      .ENGINES(ENGINES),
-      .IMAGE_W(IMAGE_W)
+      .ENGINES  (ENGINES),
+      .IMAGE_W  (IMAGE_W),
+      .MASK_MODE(MASK_MODE)
   ) u_harness (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -87,7 +91,9 @@ module lps_formal_tb
       end
     end
     for (int o = 0; o < P; o++) begin
-      for (int c = 0; c < C; c++) class_ok_next[o][c] = !chance(mask_rate);
+      for (int c = 0; c < C; c++) begin
+        if (MASK_MODE == 1 || chance(1024 / SLOT_CYCLES)) class_ok_next[o][c] = !chance(mask_rate);
+      end
     end
     for (int e = 0; e < E; e++) begin
       for (int o = 0; o < P; o++) begin
@@ -120,9 +126,10 @@ module lps_formal_tb
     if (!$value$plusargs("seed=%s", seed_name)) seed_name = "formal-granite";
     seed = name_hash(seed_name);
     void'($urandom(seed));
-    commits      = 0;
-    longest_wait = 0;
-    quantum      = '0;
+    commits       = 0;
+    longest_wait  = 0;
+    quantum       = '0;
+    class_ok_next = '1;
     pick_regime();
     drive();
     rst_n = 1'b0;
@@ -137,18 +144,8 @@ module lps_formal_tb
       end
     end
 
-    if (E == 1)
-      $display(
-          "PASS formal_tb %s: %0d slots, %0d commits, longest wait %0d matchings",
-          seed_name,
-          SLOTS,
-          commits,
-          longest_wait
-      );
-    else
-      $display(
-          "PASS formal_tb %s: %0d slots, %0d commits of %0d engines", seed_name, SLOTS, commits, E
-      );
+    $display("PASS formal_tb %s: %0d slots, %0d engines, %0d commits, longest wait %0d matchings",
+             seed_name, SLOTS, E, commits, longest_wait);
     $finish;
   end
 
