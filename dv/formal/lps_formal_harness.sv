@@ -140,6 +140,10 @@ module lps_formal_harness
   localparam int unsigned MASK_PER_SLOT = 1;
   localparam int unsigned MASK_CREDIT = 2;
 
+  if (MASK_MODE > MASK_CREDIT) begin : g_mask_check
+    $error("lps_formal_harness: unknown MASK_MODE");
+  end
+
   logic validating;
 
   always_comb begin
@@ -158,8 +162,9 @@ module lps_formal_harness
     else if (MASK_MODE == MASK_ANY_CYCLE) class_ok <= class_ok_next;
     else if (MASK_MODE == MASK_PER_SLOT) begin
       if (phase == PHASE_W'(PH_RX_OPS - 1)) class_ok <= class_ok_next;
-    end else if (validating) class_ok <= class_ok & class_ok_next;
-    else class_ok <= class_ok_next;
+    end else if (MASK_MODE == MASK_CREDIT) begin
+      class_ok <= validating ? class_ok & class_ok_next : class_ok_next;
+    end
   end
 
   for (genvar e = 0; e < E; e++) begin : g_credit
