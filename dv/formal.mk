@@ -49,16 +49,22 @@ $(FORMAL_DIR)/sim/%/lps_formal_tb: $(FORMAL_SRCS) dv/formal/lps_formal_tb.sv rtl
 	  rtl/lps_lint.vlt dv/formal/lps_formal.vlt $(FORMAL_SRCS) dv/formal/lps_formal_tb.sv > $(@D).log 2>&1 || \
 	  { tail -50 $(@D).log; exit 1; }
 
-formal-sim: $(foreach engines,$(FORMAL_ENGINES),$(FORMAL_DIR)/sim/$(engines)/lps_formal_tb)
-	@start=$$(date +%s); \
-	for engines in $(FORMAL_ENGINES); do \
-	  for seed in $(FORMAL_SEEDS); do \
-	    log=$(FORMAL_DIR)/sim/$$engines/$$seed.log; \
-	    $(FORMAL_DIR)/sim/$$engines/lps_formal_tb +verilator+rand+reset+2 +seed=$$seed > $$log 2>&1; \
-	    rc=$$?; \
-	    grep -q "^PASS formal_tb $$seed:" $$log && [ $$rc -eq 0 ] || \
-	      { tail -20 $$log; echo "formal-sim $$seed, $$engines engines: FAIL"; exit 1; }; \
-	    grep "^PASS formal_tb" $$log; \
-	  done; \
-	done; \
-	echo "formal-sim: $(words $(FORMAL_SEEDS)) seeds on $(words $(FORMAL_ENGINES)) builds in $$(( $$(date +%s) - start )) s"
+# One target per build and seed, so that make -j runs them side by side
+FORMAL_RUNS := $(foreach engines,$(FORMAL_ENGINES),$(addprefix formal-sim-$(engines)-,$(FORMAL_SEEDS)))
+
+define formal_sim_runs
+$(addprefix formal-sim-$(1)-,$(FORMAL_SEEDS)): formal-sim-$(1)-%: $(FORMAL_DIR)/sim/$(1)/lps_formal_tb
+	@start=$$$$(date +%s); \
+	log=$(FORMAL_DIR)/sim/$(1)/$$*.log; \
+	$(FORMAL_DIR)/sim/$(1)/lps_formal_tb +verilator+rand+reset+2 +seed=$$* > $$$$log 2>&1; \
+	rc=$$$$?; \
+	grep -q "^PASS formal_tb $$*:" $$$$log && [ $$$$rc -eq 0 ] || \
+	  { tail -20 $$$$log; echo "formal-sim $$*, $(1) engines: FAIL"; exit 1; }; \
+	echo "$$$$(grep '^PASS formal_tb' $$$$log) in $$$$(( $$$$(date +%s) - start )) s"
+endef
+
+$(foreach engines,$(FORMAL_ENGINES),$(eval $(call formal_sim_runs,$(engines))))
+
+.PHONY: $(FORMAL_RUNS)
+formal-sim: $(FORMAL_RUNS)
+	@echo "formal-sim: $(words $(FORMAL_SEEDS)) seeds on $(words $(FORMAL_ENGINES)) builds passed"

@@ -625,22 +625,31 @@ module lps_formal_harness
     end
   end
 
+  // Starts of the diagonal and service checks
+  logic [TRACKED-1:0][E-1:0] diagonal_start;
+  logic [TRACKED-1:0][E-1:0] premise_start;
+
   for (genvar t = 0; t < TRACKED; t++) begin : g_sva_tracked
     for (genvar e = 0; e < E; e++) begin : g_sva_engine
+      logic [PORT_INDEX_W-1:0] shift;
+
+      assign shift = PORT_INDEX_W'(matching_index[e] / SLOT_W'(HALF_P));
+      assign premise_start[t][e] = phase == sample_phase(e) && tracked_premise[t];
+      assign diagonal_start[t][e] = premise_start[t][e] &&
+                                    (matching_index[e] % SLOT_W'(HALF_P)) == 0 &&
+                                    tracked_output[t] == tracked_input[t] + shift;
+
       p_diagonal_grant :
-      assert property (@(posedge clk) disable iff (!rst_n) phase == sample_phase(
-          e
-      ) && (matching_index[e] % SLOT_W'(HALF_P)) == 0 && tracked_premise[t] &&
-          tracked_output[t] == tracked_input[t] + PORT_INDEX_W'(matching_index[e] / SLOT_W'(HALF_P))
-          ##VALIDATE_DELAY tracked_nonempty[t] && tracked_credit[t][e] |-> tracked_commit_by[t][e]);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        diagonal_start[t][e] ##VALIDATE_DELAY tracked_nonempty[t] && tracked_credit[t][e]
+        |-> tracked_commit_by[t][e]);
 
       // The other engine samples once between a sampling and its validation.
       p_service_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) phase == sample_phase(
-          e
-      ) && tracked_premise[t] ##OTHER_SAMPLE_DELAY(E == 1 || tracked_premise[t])
-          ##(VALIDATE_DELAY-OTHER_SAMPLE_DELAY) waited[t] == WAIT_W'(SERVICE_BOUND - 1) |->
-          tracked_commit[t]);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        premise_start[t][e] ##OTHER_SAMPLE_DELAY (E == 1 || tracked_premise[t])
+        ##(VALIDATE_DELAY - OTHER_SAMPLE_DELAY) waited[t] == WAIT_W'(SERVICE_BOUND - 1)
+        |-> tracked_commit[t]);
     end
 
     p_wait_since_diagonal :
