@@ -98,17 +98,23 @@ module lps_formal_harness
     return (engine == 0) ? PH_COMMIT_A : PH_COMMIT_B;
   endfunction
 
+  logic [E-1:0]             engine_samples;
+  logic [E-1:0]             engine_validates;
   logic                     sampling;
+  logic                     validating;
   logic [E-1:0][SLOT_W-1:0] matching_index;
 
   // Matching B of slot s samples in slot s + 1.
   always_comb begin
-    sampling = 1'b0;
     for (int e = 0; e < E; e++) begin
-      if (phase == sample_phase(e)) sampling = 1'b1;
-      matching_index[e] = slot - SLOT_W'(e);
+      engine_samples[e]   = phase == sample_phase(e);
+      engine_validates[e] = phase == commit_phase(e);
+      matching_index[e]   = slot - SLOT_W'(e);
     end
   end
+
+  assign sampling   = |engine_samples;
+  assign validating = |engine_validates;
 
   // ===========================================================================
   // Links, enables and egress masks
@@ -142,15 +148,6 @@ module lps_formal_harness
 
   if (MASK_MODE > MASK_CREDIT) begin : g_mask_check
     $error("lps_formal_harness: unknown MASK_MODE");
-  end
-
-  logic validating;
-
-  always_comb begin
-    validating = 1'b0;
-    for (int e = 0; e < E; e++) begin
-      if (phase == commit_phase(e)) validating = 1'b1;
-    end
   end
 
   // The service bound needs masks that never open between a validation and
@@ -391,14 +388,14 @@ module lps_formal_harness
     end else begin
       for (int t = 0; t < TRACKED; t++) begin
         for (int e = 0; e < E; e++) begin
-          if (phase == sample_phase(e)) begin
+          if (engine_samples[e]) begin
             premise_sampled[t][e] <= tracked_premise[t];
             premise_held[t][e]    <= tracked_premise[t];
           end else if (sampling && !tracked_premise[t]) begin
             premise_held[t][e] <= 1'b0;
           end
 
-          if (phase == commit_phase(e)) begin
+          if (engine_validates[e]) begin
             if (!premise_held[t][e] || tracked_commit[t]) waited[t] <= '0;
             else if (waited[t] != WAIT_W'(SERVICE_BOUND)) waited[t] <= waited[t] + 1'b1;
           end
@@ -426,7 +423,7 @@ module lps_formal_harness
       shift_sampled    <= '0;
     end else begin
       for (int e = 0; e < E; e++) begin
-        if (phase == sample_phase(e)) begin
+        if (engine_samples[e]) begin
           diagonal_sampled[e] <= (matching_index[e] % SLOT_W'(HALF_P)) == 0;
           shift_sampled[e]    <= PORT_INDEX_W'(matching_index[e] / SLOT_W'(HALF_P));
         end
@@ -437,10 +434,12 @@ module lps_formal_harness
   // Grants owed at validation
   for (genvar t = 0; t < TRACKED; t++) begin : g_diagonal
     for (genvar e = 0; e < E; e++) begin : g_engine
-      assign diagonal_due[t][e] = phase == commit_phase(
-          e
-      ) && diagonal_sampled[e] && premise_sampled[t][e] && tracked_output[t] ==
-          tracked_input[t] + shift_sampled[e] && tracked_nonempty[t] && tracked_credit[t][e];
+      logic pair_on_diagonal;
+
+      assign pair_on_diagonal = tracked_output[t] == tracked_input[t] + shift_sampled[e];
+      assign diagonal_due[t][e] = engine_validates[e] && diagonal_sampled[e] &&
+                                  premise_sampled[t][e] && pair_on_diagonal &&
+                                  tracked_nonempty[t] && tracked_credit[t][e];
     end
   end
 
@@ -495,7 +494,7 @@ module lps_formal_harness
     commit_form_ok = 1'b1;
     one_to_one_ok  = 1'b1;
     for (int e = 0; e < E; e++) begin
-      if (commit_strobe[e] && phase != commit_phase(e)) commit_form_ok = 1'b0;
+      if (commit_strobe[e] && !engine_validates[e]) commit_form_ok = 1'b0;
       for (int i = 0; i < P; i++) begin
         if (commit[e][i].valid && (!commit_strobe[e] || commit[e][i] != accept[e][i] ||
                                    commit[e][i].out_port >= PORT_W'(P) ||
@@ -574,9 +573,7 @@ module lps_formal_harness
 `ifndef FORMAL
   for (genvar e = 0; e < E; e++) begin : g_sva_engine
     p_commit_phase :
-    assert property (@(posedge clk) disable iff (!rst_n) commit_strobe[e] |-> phase == commit_phase(
-        e
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n) commit_strobe[e] |-> engine_validates[e]);
 
     for (genvar i = 0; i < P; i++) begin : g_sva_input
       p_commit_accepted :
@@ -634,7 +631,7 @@ module lps_formal_harness
       logic [PORT_INDEX_W-1:0] shift;
 
       assign shift = PORT_INDEX_W'(matching_index[e] / SLOT_W'(HALF_P));
-      assign premise_start[t][e] = phase == sample_phase(e) && tracked_premise[t];
+      assign premise_start[t][e] = engine_samples[e] && tracked_premise[t];
       assign diagonal_start[t][e] = premise_start[t][e] &&
                                     (matching_index[e] % SLOT_W'(HALF_P)) == 0 &&
                                     tracked_output[t] == tracked_input[t] + shift;
