@@ -2,9 +2,9 @@
 # lps_formal.sby : proofs of matching, count safety and service bound
 # =============================================================================
 
-# All four tasks are unbounded proofs by k-induction on the 4-port, 2-class
-# configuration. The depth is the longest induction tried. A failed,
-# undecided or timed-out task fails make formal.
+# Every task except the cover tasks is an unbounded proof by k-induction on
+# the 4-port, 2-class configuration. The depth is the longest induction tried.
+# A failed, undecided or timed-out task fails make formal.
 [tasks]
 one_to_one
 count_safety
