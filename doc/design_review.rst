@@ -40,7 +40,7 @@ The findings of the architecture review are listed in the following table.
        iteration with its class-0 requests only (section 8.2).
      - Cases ``frozen_pointer`` and ``frozen_pointer_c8``, the unit sequence
        ``frozen-pointer-kestrel`` of ``test-unit-match``, and the service-bound
-       proof at 4 ports and 2 classes (``make formal``, one engine).
+       proof at 4 ports and 2 classes (``make formal``, one and two engines).
    * - 2
      - Sixty class-1 inputs and four class-2 inputs at one output with quanta
        1 and 3 share it 60:4 instead of 1:3, because deficits only chose a class

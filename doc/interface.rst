@@ -586,8 +586,11 @@ within it. A pair (*i*, *i* + *k*) is the mutual first choice of the first
 iteration in every diagonal matching with that *k*, so the diagonal rule
 alone grants it within *P* x *P* / 2 slots (2,048 at 64 ports, 8 at 4 ports),
 unless its VOQ or its credit is found empty at the validation of that
-matching (section 8.4). The
-bound proved formally at 4 ports and 2 classes is 16 matchings.
+matching (section 8.4). The bound proved formally at 4 ports and 2 classes
+is 16 matchings, with one engine and with two. With two engines the
+matchings of A and B are counted together in the order of their validations,
+and the premise must hold at every request sampling of either engine from the
+sampling of the first matching to the validation of the last.
 
 9. Order of Effects
 ===================
