@@ -8,7 +8,7 @@ COV_SRC_DIR  := dv/coverage
 COV_BUILDS   := iq8 cioq8
 COV_JOBS     ?= $(JOBS)
 COV_TARGET   := 90
-COV_FLAGS    := --coverage-line --coverage-user
+COV_FLAGS    := --coverage-line --coverage-user -fno-split
 COV_SV       := $(COV_SRC_DIR)/lps_cover.sv
 COV_CPP      := $(COV_SRC_DIR)/cover_write.cpp
 COV_REPORT   := $(COV_SRC_DIR)/report.py
@@ -17,6 +17,10 @@ COV_RTL      := $(wildcard rtl/*.sv rtl/*.f rtl/*.vlt)
 COV_DEPS     := $(COV_RTL) $(wildcard dv/tb/* dv/model/*) $(COV_SV) $(COV_CPP)
 COV_RUN      := +verilator+rand+reset+2
 VERILATOR_COVERAGE ?= verilator_coverage
+
+# Block splitting is turned off (-fno-split), because Verilator otherwise
+# moves the line count of a combinational block into a constant part that is
+# run once at time zero, so that the block never counts after reset.
 
 # This file is read before top.mk and the unit fragments, so their sources,
 # flags and case lists are named only inside recipes.
