@@ -9,7 +9,8 @@ COV_BUILDS   := iq8 cioq8
 COV_JOBS     ?= $(JOBS)
 COV_TARGET   := 90
 COV_FLAGS    := --coverage-line --coverage-user -fno-split
-COV_SV       := $(COV_SRC_DIR)/lps_cover.sv
+COV_APB_SV   := $(COV_SRC_DIR)/lps_cover_apb.sv
+COV_SV       := $(COV_SRC_DIR)/lps_cover.sv $(COV_APB_SV)
 COV_CPP      := $(COV_SRC_DIR)/cover_write.cpp
 COV_REPORT   := $(COV_SRC_DIR)/report.py
 COV_EXCLUDE  := $(COV_SRC_DIR)/exclusions.tsv
@@ -67,11 +68,13 @@ $(COV_UNIT_DIR)/ram/ram_tb: $(COV_RTL) $(wildcard dv/unit/ram/*)
 	$(VERILATOR) $(UNIT_VFLAGS) --coverage-line -Mdir $(@D) -o ram_tb \
 	  --top-module ram_tb $(UNIT_RAM_SRCS) > $(@D).log 2>&1 || { tail -50 $(@D).log; exit 1; }
 
-$(COV_UNIT_DIR)/csr_%/csr_tb: $(COV_RTL) $(wildcard dv/unit/csr/*)
+# The APB cover points are bound into lps_csr, so that the accesses of this
+# testbench during a core reset count as well.
+$(COV_UNIT_DIR)/csr_%/csr_tb: $(COV_RTL) $(wildcard dv/unit/csr/*) $(COV_APB_SV)
 	mkdir -p $(@D)
-	$(VERILATOR) $(CSR_VFLAGS) --coverage-line -Mdir $(@D) -o csr_tb --top-module csr_tb \
-	  -GENGINES=$(CSR_ENGINES_$*) rtl/lps_lint.vlt $(CSR_SRCS) > $(@D).log 2>&1 || \
-	  { tail -50 $(@D).log; exit 1; }
+	$(VERILATOR) $(CSR_VFLAGS) --coverage-line --coverage-user -Mdir $(@D) -o csr_tb \
+	  --top-module csr_tb -GENGINES=$(CSR_ENGINES_$*) rtl/lps_lint.vlt $(CSR_SRCS) $(COV_APB_SV) \
+	  > $(@D).log 2>&1 || { tail -50 $(@D).log; exit 1; }
 
 $(COV_UNIT_DIR)/link/link_rx_tb: $(COV_RTL) $(wildcard dv/unit/csr/*)
 	mkdir -p $(@D)
@@ -120,18 +123,19 @@ coverage-unit: $(COV_UNIT_BINS)
 # -----------------------------------------------------------------------------
 
 # The merge is by source line, so the unit runs add to the top-level figures.
-# Cover points are reported per build from the top-level data only. The
-# counts taken at the start of reset (*.start) give the second set of totals.
+# Cover points are reported per build, and the unit column holds the APB
+# points of the register block testbench. The counts taken at the start of
+# reset (*.start) give the second set of totals.
 coverage: $(addprefix coverage-top-,$(COV_BUILDS)) coverage-unit
-	$(foreach build,$(COV_BUILDS),$(VERILATOR_COVERAGE) --write $(COV_DIR)/$(build).dat \
+	$(foreach build,$(COV_BUILDS) unit,$(VERILATOR_COVERAGE) --write $(COV_DIR)/$(build).dat \
 	  $$(ls $(COV_DATA)/$(build)/*.dat) &&) true
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/all.dat $(COV_BUILDS:%=$(COV_DIR)/%.dat) \
-	  $$(ls $(COV_DATA)/unit/*.dat)
+	  $(COV_DIR)/unit.dat
 	$(VERILATOR_COVERAGE) --write $(COV_DIR)/start.dat $$(ls $(COV_BUILDS:%=$(COV_DATA)/%/*.start))
 	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/all.info $(COV_DIR)/all.dat
 	python3 $(COV_REPORT) --info $(COV_DIR)/all.info --merged $(COV_DIR)/all.dat \
 	  --start $(COV_DIR)/start.dat \
 	  --data $(COV_DATA) --runs $(COV_BUILDS) unit \
-	  --points $(foreach build,$(COV_BUILDS),$(build)=$(COV_DIR)/$(build).dat) \
+	  --points $(foreach build,$(COV_BUILDS) unit,$(build)=$(COV_DIR)/$(build).dat) \
 	  --exclusions $(COV_EXCLUDE) --rtl $(sort $(wildcard rtl/*.sv)) --target $(COV_TARGET) \
 	  > $(COV_DIR)/report.txt; status=$$?; cat $(COV_DIR)/report.txt; exit $$status

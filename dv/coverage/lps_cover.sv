@@ -12,15 +12,11 @@ module lps_cover
 ) (
     input logic                                                     clk,
     input logic                                                     rst_n,
-    input logic                                                     pclk,
     input logic                                                     presetn,
     input logic             [      P-1:0]                           rx_valid,
     input logic             [      P-1:0][WORD_W-1:0]               rx_word,
     input logic             [      P-1:0]                           tx_valid,
     input logic             [      P-1:0][WORD_W-1:0]               tx_word,
-    input logic                                                     psel,
-    input logic                                                     pready,
-    input logic                                                     pslverr,
     input logic                                                     irq,
     input logic             [PHASE_W-1:0]                           phase,
     input lps_link_t        [      P-1:0]                           link,
@@ -269,23 +265,6 @@ module lps_cover
   end
 
   // ===========================================================================
-  // APB side
-  // ===========================================================================
-
-  logic [1:0] core_reset_seen;
-  logic       presetn_before;
-
-  always_ff @(posedge pclk or negedge rst_n) begin
-    if (!rst_n) core_reset_seen <= '0;
-    else core_reset_seen <= {core_reset_seen[0], 1'b1};
-  end
-
-  always_ff @(posedge pclk or negedge presetn) begin
-    if (!presetn) presetn_before <= 1'b0;
-    else presetn_before <= 1'b1;
-  end
-
-  // ===========================================================================
   // Cover points
   // ===========================================================================
 
@@ -365,17 +344,6 @@ module lps_cover
   cover property (img_rd_rsp.valid);
   c_irq :
   cover property (irq);
-
-  c_apb_error_in_core_reset :
-  cover property (@(posedge pclk) disable iff (!presetn)
-    pready && pslverr && core_reset_seen != 2'b11);
-
-  c_apb_error_core_up :
-  cover property (@(posedge pclk) disable iff (!presetn)
-    pready && pslverr && core_reset_seen == 2'b11);
-
-  c_apb_first_cycle_after_reset :
-  cover property (@(posedge pclk) psel && presetn && !presetn_before);
 
   c_apb_reset_in_traffic :
   cover property (!presetn && any_link_up);
@@ -494,15 +462,11 @@ bind lps_top lps_cover #(
 ) u_cover (
     .clk          (clk),
     .rst_n        (rst_n),
-    .pclk         (pclk),
     .presetn      (presetn),
     .rx_valid     (rx_valid),
     .rx_word      (rx_word),
     .tx_valid     (tx_valid),
     .tx_word      (tx_word),
-    .psel         (psel),
-    .pready       (pready),
-    .pslverr      (pslverr),
     .irq          (irq),
     .phase        (phase),
     .link         (link),
