@@ -170,6 +170,17 @@ def percent(hit, total):
     return f"{100.0 * hit / total:6.1f}" if total else "     -"
 
 
+def ranges(lines):
+    """Text such as 51-54, 239 for a sorted list of lines."""
+    parts = []
+    for line in lines:
+        if parts and line == parts[-1][1] + 1:
+            parts[-1][1] = line
+        else:
+            parts.append([line, line])
+    return ", ".join(str(first) if first == last else f"{first}-{last}" for first, last in parts)
+
+
 def excluded(exclusions, source, line):
     return any(source == e_file and e_first <= line <= e_last for e_file, e_first, e_last, _ in exclusions)
 
@@ -221,6 +232,7 @@ def main():
             later.update((source, span_line) for span_line in spans.get(key, ()))
 
     rows = []
+    unreached = []
     totals = [0] * 10
     used = set()
     for source in sorted(os.path.normpath(path) for path in args.rtl):
@@ -240,6 +252,8 @@ def main():
                 used.add((e_file, e_first, e_last))
         totals = [total + value for total, value in zip(totals, figures)]
         rows.append((source, figures, bool(lines or arms)))
+        unreached.append((source, [line for line, hits in sorted(lines.items())
+                                   if hits[1] == 0 and not excluded(exclusions, source, line)]))
 
     def cells(figures):
         line_hit, line_all, branch_hit, branch_all, line_out, branch_out = figures[:6]
@@ -279,6 +293,12 @@ def main():
         verdict = "met" if share >= args.target else "MISSED"
         print(f"coverage {kind}: {share:.1f}% ({hit} of {count}) against the target of "
               f"{args.target:.0f}%, {verdict}")
+
+    print()
+    print("Lines without a count after reset:")
+    for source, missed in unreached:
+        if missed:
+            print(f"  {source:<{width}}{ranges(missed)}")
 
     for e_file, e_first, e_last, reason in exclusions:
         if (e_file, e_first, e_last) not in used:
