@@ -47,9 +47,11 @@ module lps_credit
   localparam int unsigned SUM_W = $clog2(SLOT_CYCLES * P + 2 ** FC_W);
   localparam int unsigned TOTAL_W = SUM_W + 1;
 
-  // Return stream of one slot. Missed resolutions come in the window read
-  // phases, engine A cancels in the last phase and engine B cancels are
-  // replayed in phase 2, which the window leaves free.
+  // Return stream of one slot. Missed resolutions come two cycles after each
+  // window pick, engine A cancels in the last phase and engine B cancels are
+  // replayed in phase 2. Phase 2 also carries the resolutions of the last
+  // CIOQ2 pick, so the replay replaces only the inputs that have a cancel. Such
+  // an input is down and its queue is empty, so it has no resolution to lose.
   localparam logic [PHASE_W-1:0] PH_CANCEL_A = PHASE_W'(SLOT_CYCLES - 1);
   localparam logic [PHASE_W-1:0] PH_CANCEL_B = 3'd2;
   localparam logic [PHASE_W-1:0] PH_WORD = PH_COMMIT_A;
@@ -134,8 +136,8 @@ module lps_credit
     always_comb begin
       for (int i = 0; i < P; i++) begin
         event_next[i] = res_grant(res_evt[i], 1'b0);
-        if (at_cancel_a) event_next[i] = cancelled[0][i];
-        if (at_cancel_b) event_next[i] = cancel_b[i];
+        if (at_cancel_a && cancelled[0][i].valid) event_next[i] = cancelled[0][i];
+        if (at_cancel_b && cancel_b[i].valid) event_next[i] = cancel_b[i];
       end
     end
 
@@ -526,6 +528,7 @@ module lps_credit
     logic [       E-1:0]        engine_commits;
     logic [       P-1:0]        cancel_up;
     logic                       missed_none;
+    logic [       P-1:0]        missed_cancelled;
     logic                       event_any;
 
     // A lowered capacity leaves higher counters in place. Such a counter is
@@ -573,6 +576,11 @@ module lps_credit
       event_any   = 1'b0;
       for (int i = 0; i < P; i++) event_any |= g_credit.event_next[i].valid;
       for (int i = 0; i < P; i++) missed_none &= !(res_evt[i].valid && res_evt[i].missed);
+      for (int i = 0; i < P; i++) begin
+        missed_cancelled[i] = res_evt[i].valid && res_evt[i].missed
+                           && ((phase == PH_CANCEL_A && cancelled[0][i].valid)
+                               || (phase == PH_CANCEL_B && g_credit.cancel_b[i].valid));
+      end
       for (int e = 0; e < E; e++) begin
         engine_commits[e] = 1'b0;
         for (int o = 0; o < P; o++) engine_commits[e] |= commit_xbar[e][o].valid;
@@ -596,7 +604,10 @@ module lps_credit
 
     a_missed_in_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-      phase inside {PH_CANCEL_A, PH_CANCEL_B, PH_COMMIT_A} |-> missed_none);
+      phase inside {PH_CANCEL_A, PH_COMMIT_A} |-> missed_none);
+
+    a_missed_not_cancelled :
+    assert property (@(posedge clk) disable iff (!rst_n) missed_cancelled == '0);
 
     a_one_engine_commits :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_commits));
