@@ -8,7 +8,7 @@ GLS_NETLIST  := $(GLS_SYN_DIR)/results/asap7/iq8/base/1_2_yosys.v
 GLS_STAT     := $(GLS_SYN_DIR)/reports/asap7/iq8/base/synth_stat.txt
 GLS_STDCELL  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CASE     ?= dv/tests/cases/bringup.case
-GLS_JOBS     ?= 3
+GLS_JOBS     ?= 1
 IVERILOG     ?= iverilog
 VVP          ?= vvp
 
@@ -41,7 +41,9 @@ $(GLS_NETLIST): $(GLS_RTL) dv/gls/asap7.cfg syn/asap7.cfg syn/lps_asap7.sdc
 	cp dv/gls/asap7.cfg $(GLS_SYN_DIR)/config.mk
 	$(call gls_flow) synth > $(GLS_SYN_DIR)/flow.log 2>&1 || \
 	  { tail -30 $(GLS_SYN_DIR)/flow.log; exit 1; }
-	@sed -n '/Rows | Width/,/Status/p' $(GLS_SYN_DIR)/flow.log
+	@python3 $(FLOW_HOME)/scripts/mem_dump.py --max-bits 8192 \
+	  $(GLS_SYN_DIR)/results/asap7/iq8/base/mem.json | \
+	  sed -n '/^Memories found/,$$p' | awk -F'|' 'NF < 5 || $$3 + 0 > 4096'
 	@grep -E '^ +[0-9]+ +[0-9.E+-]+ +cells$$' $(GLS_STAT) | tail -1
 	@grep -h 'Elapsed time' $(GLS_SYN_DIR)/logs/asap7/iq8/base/*.log
 
@@ -74,10 +76,10 @@ gls-xcheck: $(GLS_DIR)/xcheck/xcheck.vvp
 # Top-level case on the netlist
 # -----------------------------------------------------------------------------
 
-GLS_VFLAGS = --cc --exe --build -j $(GLS_JOBS) \
+GLS_VFLAGS = --cc --exe --build -j $(GLS_JOBS) --hierarchical \
              --x-initial unique --x-assign unique --prefix Vtop -o Vtop \
              --output-split-cfuncs 5000 \
-             -MAKEFLAGS OPT_FAST=-O2 \
+             -MAKEFLAGS OPT_FAST=-O1 \
              -CFLAGS "-std=c++17 -Wall -Wextra" \
              -CFLAGS "-I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath sw)" \
              -CFLAGS -DLPS_ENGINES=1 -CFLAGS -DLPS_PORTS=8 \
