@@ -316,6 +316,8 @@ struct Model::Impl {
   std::vector<std::array<int, 4>> returns_gathered;  // slot being stepped
   std::vector<std::array<int, 4>> returns_due;       // previous slot
   std::vector<std::array<long, 4>> grant_returns;    // missed and cancelled
+  std::vector<std::array<long, 4>> commit_total;
+  std::vector<std::array<Closed, 4>> closed;
   std::vector<SweepAudit> sweep_audits;
 
   // outputs
@@ -325,6 +327,10 @@ struct Model::Impl {
 
   explicit Impl(const ModelConfig& config);
   void apply_config(const ModelConfig& config);
+  void apply_staged(int point);
+
+  // controls written for a later point of the next step
+  std::vector<std::pair<int, ModelConfig>> staged;
   void step(const std::vector<bool>& rx_valid, const std::vector<uint64_t>& rx_word);
 
   // links
@@ -388,6 +394,9 @@ Model::Impl::Impl(const ModelConfig& config)
   returns_gathered.assign(ports, {});
   returns_due.assign(ports, {});
   grant_returns.assign(ports, {});
+  commit_total.assign(ports, {});
+  closed.assign(ports, {});
+  for (auto& row : closed) row.fill(Closed{-1, 0, 0});
   tx.assign(ports, 0);
 
   for (int engine = 0; engine < 2; ++engine) {
@@ -427,6 +436,14 @@ void Model::Impl::apply_config(const ModelConfig& config) {
       for (int tclass = 1; tclass < 4; ++tclass)
         quantum[port][tclass] = config.quantum[port][tclass] & 0xF;
   }
+}
+
+void Model::Impl::apply_staged(int point) {
+  for (const auto& [at, config] : staged)
+    if (at <= point) apply_config(config);
+  staged.erase(std::remove_if(staged.begin(), staged.end(),
+                              [point](const auto& entry) { return entry.first <= point; }),
+               staged.end());
 }
 
 // =============================================================================
@@ -864,6 +881,7 @@ void Model::Impl::commit(int engine, const Requests& requests, const std::vector
     set_image(pair.in_port, pair.out_port, pair.tclass, image[entry] - 1);
     inflight[entry] = static_cast<uint16_t>(std::min(inflight[entry] + 1, kCountMax));
     if (flow_credit()) --credit[pair.out_port][pair.tclass];
+    ++commit_total[pair.out_port][pair.tclass];
 
     record.by_input[pair.in_port] = {true, pair.out_port, pair.tclass};
     record.by_output[pair.out_port] = pair.in_port;
@@ -1015,6 +1033,7 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
   if (int(rx_valid.size()) < ports || int(rx_word.size()) < ports)
     throw std::invalid_argument("lps::Model::step: one word per port expected");
   commits.clear();
+  apply_staged(Model::POINT_WORDS);
   bool pending = cfg.rtt_max != rtt_applied;
 
   // credit returns of the previous slot fall due
@@ -1046,29 +1065,42 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
 
   // matchings and operation window
   if (engines == 1) {
+    apply_staged(Model::POINT_SAMPLE_A);
     Requests requests = sample(0);
     std::vector<Pair> pairs = iterate(0, requests);
     window_start();
     window_half(kWindowOps);
+    apply_staged(Model::POINT_COMMIT_A);
     commit(0, requests, pairs);
   } else {
+    apply_staged(Model::POINT_SAMPLE_A);
     Requests requests = sample(0);
     std::vector<Pair> pairs = iterate(0, requests);
     start_sweep_audits();                       // after engine A has sampled
     add_returns();
     window_start();
     window_half(kHalfWindowOps);
+    apply_staged(Model::POINT_COMMIT_B);
     if (pending_b) commit(1, pending_b_requests, pending_b_pairs);
+    apply_staged(Model::POINT_SAMPLE_B);
     pending_b_requests = sample(1);
     pending_b_pairs = iterate(1, pending_b_requests);
     pending_b = true;
     window_half(kWindowOps);
+    apply_staged(Model::POINT_COMMIT_A);
     commit(0, requests, pairs);
     std::stable_partition(commits.begin(), commits.end(),
                           [](const Grant& grant) { return grant.engine == 0; });
   }
 
+  apply_staged(Model::POINT_COUNT);
   drive_outputs();
+
+  // classes closed to grants at the end of this slot
+  for (int out = 0; out < ports; ++out)
+    for (int tclass = 0; tclass < classes; ++tclass)
+      if (links[out].state != LINK_UP || audit[out][tclass] != AUDIT_IDLE)
+        closed[out][tclass] = {slot, commit_total[out][tclass], grant_returns[out][tclass]};
   ++slot;
 }
 
@@ -1079,6 +1111,13 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
 Model::Model(const ModelConfig& cfg) : impl_(std::make_shared<Impl>(cfg)) {}
 
 void Model::set_config(const ModelConfig& cfg) { impl_->apply_config(cfg); }
+
+void Model::set_config(const ModelConfig& cfg, int point) {
+  if (point <= POINT_WORDS)
+    impl_->apply_config(cfg);
+  else
+    impl_->staged.emplace_back(point, cfg);
+}
 
 void Model::step(const std::vector<bool>& rx_valid, const std::vector<uint64_t>& rx_word) {
   impl_->step(rx_valid, rx_word);
@@ -1121,6 +1160,12 @@ int Model::credit_returns(int out_port, int tclass) const {
 }
 long Model::grant_returns(int out_port, int tclass) const {
   return impl_->grant_returns.at(out_port).at(tclass);
+}
+long Model::commit_total(int out_port, int tclass) const {
+  return impl_->commit_total.at(out_port).at(tclass);
+}
+Model::Closed Model::last_closed(int out_port, int tclass) const {
+  return impl_->closed.at(out_port).at(tclass);
 }
 int Model::egress_seen(int out_port, int tclass) const { return impl_->fc_last.at(out_port).at(tclass); }
 int Model::audit(int out_port, int tclass) const { return impl_->audit.at(out_port).at(tclass); }

@@ -107,6 +107,21 @@ class Model {
   // New controls, in effect from the next step().
   void set_config(const ModelConfig& cfg);
 
+  // Points of one step at which a control write can take effect, because a
+  // write lands in some cycle of the slot. A step covers the words of slot s
+  // and the matchings sampled for it, whose later work falls in slot s + 1.
+  enum ConfigPoint : int {
+    POINT_WORDS         = 0,  // phase 0 of slot s, before the words
+    POINT_SAMPLE_A      = 1,  // phase 4 of slot s, before m_A(s) samples
+    POINT_COMMIT_B      = 2,  // phase 7 of slot s, before m_B(s-1) commits
+    POINT_SAMPLE_B      = 3,  // phase 0 of slot s + 1, before m_B(s) samples
+    POINT_COMMIT_A      = 4,  // phase 3 of slot s + 1, before m_A(s) commits
+    POINT_COUNT         = 5
+  };
+
+  // New controls, in effect from the given point of the next step().
+  void set_config(const ModelConfig& cfg, int point);
+
   // Advance one slot. rx_valid and rx_word are the ingress words sampled in
   // the slot being stepped (slot() before the call). Afterwards tx_valid(),
   // tx_word() and xbar() give what the block drives in the next slot.
@@ -138,6 +153,12 @@ class Model {
   int credit(int out_port, int tclass) const;
   int credit_returns(int out_port, int tclass) const;  // gathered, not yet added
   long grant_returns(int out_port, int tclass) const;  // missed and cancelled, cumulative
+  long commit_total(int out_port, int tclass) const;   // commits, cumulative
+  // Last slot in which (output, class) was closed to grants, because its link
+  // was not in LINK_UP or the class was in an audit, with the cumulative
+  // commits and grant returns at the end of that slot.
+  struct Closed { int64_t slot; long commits; long returns; };
+  Closed last_closed(int out_port, int tclass) const;
   int egress_seen(int out_port, int tclass) const;     // last egress_fc taken
   int audit(int out_port, int tclass) const;    // lps_audit_state_e value
   int counter(int port, Event event) const;     // CNT_* value

@@ -1067,7 +1067,8 @@ std::unique_ptr<lps::Model> Bench::replay(const std::vector<ControlChange>& chan
   size_t next = 0;
   for (size_t k = 0; k < history_valid_.size(); ++k) {
     const long slot = static_cast<long>(k);
-    while (next < changes.size() && changes[next].slot <= slot) model->set_config(changes[next++].cfg);
+    for (; next < changes.size() && changes[next].slot <= slot; ++next)
+      model->set_config(changes[next].cfg, changes[next].point);
     model->step(history_valid_[k], history_word_[k]);
     if (slot < from) continue;
 
@@ -1082,7 +1083,7 @@ std::unique_ptr<lps::Model> Bench::replay(const std::vector<ControlChange>& chan
         ++image[voq_index(grant.in_port, grant.out_port, grant.tclass)];
     }
   }
-  while (next < changes.size()) model->set_config(changes[next++].cfg);
+  for (; next < changes.size(); ++next) model->set_config(changes[next].cfg, changes[next].point);
   return model;
 }
 
@@ -1113,11 +1114,17 @@ std::string Bench::record_difference(const SlotRecord& expected, const SlotRecor
 
 void Bench::resolve_control() {
   deferred_.active = false;
-  std::vector<long> slots;
+  // slots of effect, each at every point of the step where a control is read
+  std::vector<std::pair<long, int>> slots;
+  const std::vector<int> points = kEngines == 1
+      ? std::vector<int>{lps::Model::POINT_COMMIT_A, lps::Model::POINT_SAMPLE_A, lps::Model::POINT_WORDS}
+      : std::vector<int>{lps::Model::POINT_COMMIT_A, lps::Model::POINT_SAMPLE_B, lps::Model::POINT_COMMIT_B,
+                         lps::Model::POINT_SAMPLE_A, lps::Model::POINT_WORDS};
   if (deferred_.apply)
-    for (long slot = deferred_.last; slot >= deferred_.first; --slot) slots.push_back(slot);
+    for (long slot = deferred_.last; slot >= deferred_.first; --slot)
+      for (const int point : points) slots.emplace_back(slot, point);
   else
-    slots.push_back(-1);
+    slots.emplace_back(-1, 0);
 
   // consistent runs as bases
   std::vector<std::vector<ControlChange>> bases{changes_};
@@ -1128,13 +1135,16 @@ void Bench::resolve_control() {
   std::string first_difference;
   try {
     for (size_t run = 0; run < bases.size() * slots.size() && matching.size() < kLiveRuns; ++run) {
-      const long slot = slots[run % slots.size()];
+      const auto [slot, point] = slots[run % slots.size()];
       Candidate candidate;
       candidate.slot = slot;
+      candidate.point = point;
       candidate.changes = bases[run / slots.size()];
-      if (slot >= 0) candidate.changes.push_back({slot, deferred_.cfg});
+      if (slot >= 0) candidate.changes.push_back({slot, deferred_.cfg, point});
       std::stable_sort(candidate.changes.begin(), candidate.changes.end(),
-                       [](const ControlChange& a, const ControlChange& b) { return a.slot < b.slot; });
+                       [](const ControlChange& a, const ControlChange& b) {
+                         return a.slot != b.slot ? a.slot < b.slot : a.point < b.point;
+                       });
       std::vector<SlotRecord> outputs;
       candidate.model = replay(candidate.changes, deferred_.first, &outputs, false);
       candidate.expected = outputs.empty() ? SlotRecord{} : outputs.back();
@@ -1163,6 +1173,7 @@ void Bench::resolve_control() {
   }
 
   adopted_slot_ = matching.front().slot;
+  adopted_point_ = matching.front().point;
   changes_ = matching.front().changes;
   model_ = std::move(matching.front().model);
   live_.clear();
@@ -1174,7 +1185,14 @@ void Bench::resolve_control() {
   deferred_.image_checks.clear();
   deferred_.seen.clear();
   if (live_.empty() && adopted_slot_ >= 0)
-    figure("control write took effect", "before the step of slot " + std::to_string(adopted_slot_));
+    figure("control write took effect", effect_text());
+}
+
+std::string Bench::effect_text() const {
+  static const char* const kPoints[] = {"before the words", "before engine A samples",
+                                        "before engine B commits", "before engine B samples",
+                                        "before engine A commits"};
+  return "in the step of slot " + std::to_string(adopted_slot_) + ", " + kPoints[adopted_point_];
 }
 
 // Returns false when no run matches, so that the slot is reported as usual.
@@ -1190,13 +1208,14 @@ bool Bench::compare_live() {
   if (!adopted_difference.empty()) {
     if (live_.empty()) return false;
     adopted_slot_ = live_.front().slot;
+    adopted_point_ = live_.front().point;
     changes_ = live_.front().changes;
     model_ = std::move(live_.front().model);
     live_.erase(live_.begin());
     replay(changes_, std::max(0L, dut_slot_ - kRing + 1), nullptr, true);
   }
   if (live_.empty())
-    figure("control write took effect", "before the step of slot " + std::to_string(adopted_slot_));
+    figure("control write took effect", effect_text());
   return true;
 }
 
@@ -1509,7 +1528,27 @@ void Bench::finish_checks() {
   }
 
   if (spec_.check("cells")) {
-    if (!drained()) fail("cells", "not drained after " + std::to_string(spec_.drain) + " slots");
+    if (!drained()) {
+      fail("cells", "not drained after " + std::to_string(spec_.drain) + " slots");
+      for (int p = 0; p < kPorts; ++p)
+        if (cards_[p].queued() != 0 || egress_[p].occupancy() != 0)
+          figure("port " + std::to_string(p) + " left",
+                 std::to_string(cards_[p].queued()) + " cells at the card, " +
+                     std::to_string(egress_[p].occupancy()) + " at the egress, link state " +
+                     (model_ ? std::to_string(model_->link_state(p)) : std::string("unknown")));
+      for (int p = 0; p < kPorts && model_; ++p)
+        for (int o = 0; o < kPorts; ++o)
+          for (int c = 0; c < kClasses; ++c) {
+            const int cells = cards_[p].voq_size(o, c);
+            if (cells == 0) continue;
+            std::ostringstream text;
+            text << cells << " cells at the card, model I " << model_->image(p, o, c) << " N "
+                 << model_->inflight(p, o, c) << ", XOFF " << model_->xoff(o) << ", card pre-queue "
+                 << cards_[p].pending();
+            figure("VOQ (" + std::to_string(p) + "," + std::to_string(o) + ") class " + std::to_string(c),
+                   text.str());
+          }
+    }
     if (lost != 0) fail("cells", std::to_string(lost) + " cells lost");
     if (!faults && !had_core_reset_ && crossbar_.null_cells() != 0)
       fail("cells", std::to_string(crossbar_.null_cells()) + " null cells without link faults");

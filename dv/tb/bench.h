@@ -75,8 +75,9 @@ class Bench {
   // Control writes whose slot of effect is free
   // ---------------------------------------------------------------------------
   struct ControlChange {
-    long slot;                    // applied before the model step of this slot
+    long slot;                    // applied in the model step of this slot
     lps::ModelConfig cfg;
+    int point = lps::Model::POINT_WORDS;
   };
   struct SlotRecord {
     uint64_t tx_valid = 0;
@@ -86,6 +87,7 @@ class Bench {
   std::unique_ptr<lps::Model> replay(const std::vector<ControlChange>& changes, long from,
                                      std::vector<SlotRecord>* outputs, bool fill_images);
   void resolve_control();
+  std::string effect_text() const;
   std::string record_difference(const SlotRecord& expected, const SlotRecord& seen, long slot) const;
 
   // ---------------------------------------------------------------------------
@@ -182,12 +184,14 @@ class Bench {
   // apart yet. The adopted run is model_.
   struct Candidate {
     long slot;
+    int point;
     std::unique_ptr<lps::Model> model;
     std::vector<ControlChange> changes;
     SlotRecord expected;
   };
   std::vector<Candidate> live_;
   long adopted_slot_ = -1;
+  int adopted_point_ = 0;
   SlotRecord current_record() const;
   SlotRecord expected_record() const;
   SlotRecord model_record(const lps::Model& model) const;

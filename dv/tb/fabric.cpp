@@ -118,30 +118,45 @@ void Crossbar::check_credits(long slot, unsigned epoch, int capacity, const lps:
     ledger_epoch_ = epoch;
     for (auto& row : ledger_)
       for (Ledger& entry : row) entry = Ledger{};
+    for (LedgerSlot& entry : ledger_slots_) entry.slot = -1;
   }
 
-  for (const lps::Model::Grant& grant : model.last_commits())
-    ++ledger_[grant.out_port][grant.tclass].consumed;
+  // fabric counts of this slot
+  LedgerSlot& record = ledger_slots_[static_cast<size_t>(slot % kLedgerSlots)];
+  record.slot = slot;
+  for (int o = 0; o < kPorts; ++o)
+    for (int c = 0; c < kClasses; ++c) {
+      record.arrived[o][c] = ledger_[o][c].arrived;
+      record.stranded[o][c] = ledger_[o][c].stranded;
+    }
 
   for (int o = 0; o < kPorts; ++o) {
     for (int c = 0; c < kClasses; ++c) {
       Ledger& entry = ledger_[o][c];
-      const long returned = model.grant_returns(o, c);
-      const bool open = model.link_state(o) == static_cast<int>(LPS_LINK_UP) && model.audit(o, c) == 0;
+      const lps::Model::Closed closed = model.last_closed(o, c);
 
       // A class leaves its audit with nothing in flight, so the counts of
       // its last closed slot are the baseline.
-      if (!open) {
-        entry.base_consumed = entry.consumed;
-        entry.base_arrived = entry.arrived;
-        entry.base_returned = returned;
-        entry.base_stranded = entry.stranded;
+      if (closed.slot == slot) {
         entry.reported = 0;
         continue;
       }
-      const long in_flight = (entry.consumed - entry.base_consumed) -
+      const LedgerSlot& base = ledger_slots_[static_cast<size_t>((closed.slot + kLedgerSlots) % kLedgerSlots)];
+      if (closed.slot >= 0 && base.slot == closed.slot) {
+        entry.base_slot = closed.slot;
+        entry.base_arrived = base.arrived[o][c];
+        entry.base_stranded = base.stranded[o][c];
+      } else if (entry.base_slot != closed.slot) {
+        std::ostringstream text;
+        text << "slot " << slot << " output " << o << " class " << c << " closed in slot " << closed.slot
+             << ", which the credit ledger no longer holds";
+        errors.push_back(text.str());
+        continue;
+      }
+
+      const long in_flight = (model.commit_total(o, c) - closed.commits) -
                              (entry.arrived - entry.base_arrived) -
-                             (returned - entry.base_returned) -
+                             (model.grant_returns(o, c) - closed.returns) -
                              (entry.stranded - entry.base_stranded);
       const int unreported = (egress[o].freed(c) - model.egress_seen(o, c)) & 0xFF;
       const long total = model.credit(o, c) + model.credit_returns(o, c) + in_flight +

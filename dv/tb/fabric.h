@@ -81,15 +81,23 @@ class Crossbar {
  private:
   static constexpr int kEgressCells = 128;  // per class, CIOQ2
 
+  static constexpr long kLedgerSlots = 1024;  // arrivals kept per slot
+
+  // Commits and grant returns come from the model, so a run adopted after a
+  // control write brings its own. Arrivals are facts of the fabric, kept per
+  // slot so that the base of the model's last closed slot can be looked up.
   struct Ledger {
-    long consumed = 0;            // commits, cumulative in this epoch
     long arrived = 0;             // cells and null cells at the egress
-    long base_consumed = 0;
-    long base_arrived = 0;
-    long base_returned = 0;
     long stranded = 0;            // never sent, never resolved
+    long base_slot = -1;          // closed slot of the cached bases
+    long base_arrived = 0;
     long base_stranded = 0;
     long reported = 0;            // last discrepancy reported
+  };
+  struct LedgerSlot {
+    long slot = -1;
+    std::array<std::array<long, kClasses>, kPorts> arrived{};
+    std::array<std::array<long, kClasses>, kPorts> stranded{};
   };
 
   int engines_;
@@ -98,6 +106,7 @@ class Crossbar {
   long unused_configs_ = 0;
   unsigned ledger_epoch_ = 0;
   std::array<std::array<Ledger, kClasses>, kPorts> ledger_{};
+  std::vector<LedgerSlot> ledger_slots_ = std::vector<LedgerSlot>(kLedgerSlots);
   std::vector<std::string> overflow_errors_;
 };
 

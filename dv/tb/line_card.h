@@ -39,6 +39,10 @@ class LineCard {
                 std::vector<Cell>& dispatched);
 
   long queued() const;
+  int voq_size(int out_port, int tclass) const {
+    return static_cast<int>(voq_[out_port][tclass].size());
+  }
+  long pending() const { return static_cast<long>(pending_.size()); }
 
  private:
   int port_;
