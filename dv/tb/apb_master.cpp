@@ -5,12 +5,12 @@
 
 namespace tb {
 
-void ApbMaster::start(bool write, uint32_t address, uint32_t data) {
+void ApbMaster::start(bool write, uint32_t address, uint32_t data, uint32_t strobe) {
   request_.psel = true;
   request_.pwrite = write;
   request_.paddr = address;
   request_.pwdata = write ? data : 0;
-  request_.pstrb = write ? 0xF : 0;
+  request_.pstrb = write ? strobe & 0xF : 0;
   pending_ = true;
   result_ = ApbResult{};
 }

@@ -27,7 +27,7 @@ struct ApbResult {
 class ApbMaster {
  public:
   // One access at a time. The result is valid once done is set.
-  void start(bool write, uint32_t address, uint32_t data);
+  void start(bool write, uint32_t address, uint32_t data, uint32_t strobe = 0xF);
 
   // Put the setup phase on the pins at once, for an access in the first
   // cycle after a reset. Only allowed while idle.

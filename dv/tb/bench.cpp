@@ -27,7 +27,8 @@ constexpr uint64_t kPclkOffset = 1337;  // ps, keeps the two clocks apart
 constexpr int kVoqs = kPorts * kPorts * kClasses;
 constexpr long kBringUpLimit = 600;
 constexpr int kXbarBits = 7;
-constexpr int kWirePorts = 64;  // port width of every top, lps_test_top included
+constexpr int kWirePorts = 64;
+constexpr uint32_t kIrqBits = LPS_IRQ_LINK_DOWN_MASK | LPS_IRQ_FORCED_DOWN_MASK | LPS_IRQ_RTT_ERR_MASK;  // port width of every top, lps_test_top included
 // BUILD_ID holds the engine count and the port count in decimal digits
 constexpr uint32_t kBuildId = 0x4C500000u | (kEngines << 8) | ((kPorts / 10) << 4) | (kPorts % 10);
 
@@ -321,13 +322,32 @@ void Bench::reset_both() {
   while (core_in_reset_) advance();
 }
 
-void Bench::reset_core() {
+// The access is on the pins, and the reset follows one clk cycle into its
+// access phase, while the access waits for the core through the synchronizers.
+void Bench::start_waiting_access(const ResetSpec& reset) {
+  apb_.start(reset.write, reset.address, reset.data);
+  while (!(top_->psel && top_->penable) && !stop_) advance();
+  run_cycles(1);
+}
+
+void Bench::reset_core(const ResetSpec& reset) {
+  if (reset.during) start_waiting_access(reset);
   top_->rst_n = 0;
   top_->eval();
   core_in_reset_ = true;
   had_core_reset_ = true;
   ++epoch_;
   model_.reset();
+  if (reset.during) {
+    while (!apb_.result().done && !stop_) advance();
+    const ApbResult& result = apb_.result();
+    const std::string access = std::string(reset.write ? "write " : "read ") + hex32(reset.address);
+    if (result.timeout || !result.error)
+      fail("reset", access + " waiting for the core at the core reset " +
+                        (result.timeout ? "timed out" : "completed without pslverr"));
+    else
+      figure("access cut by the core reset", access + " answered pslverr");
+  }
   run_cycles(40 + static_cast<long>(rng_() % 8));
   prime_access(kRtt << LPS_CTRL_R_SHIFT, -1, "core reset");
   release_pending_ = true;
@@ -358,7 +378,20 @@ void Bench::finish_primed_access() {
     figure("first access after " + prime_name_, "completed, CTRL " + hex32(result.rdata));
 }
 
-void Bench::reset_apb() {
+void Bench::reset_apb(const ResetSpec& reset) {
+  // A control write cut short is carried out or dropped, so both are runs.
+  lps::ModelConfig cfg = model_cfg_;
+  const bool control = reset.during && reset.write && model_register(reset.address, reset.data, cfg) && model_;
+  if (control) {
+    deferred_ = Deferred{};
+    deferred_.active = true;
+    deferred_.first = dut_slot_;
+    deferred_.resolve_at = std::numeric_limits<long>::max();
+    deferred_.cfg = cfg;
+    deferred_.may_drop = true;
+  }
+  if (reset.during) start_waiting_access(reset);
+
   top_->presetn = 0;
   top_->eval();
   apb_in_reset_ = true;
@@ -369,6 +402,15 @@ void Bench::reset_apb() {
   prime_access(ctrl, 0, "APB reset");
   apb_release_pending_ = true;
   finish_primed_access();
+
+  if (control) {
+    deferred_.apply = true;
+    deferred_.last = dut_slot_ + 1;
+    deferred_.resolve_at = dut_slot_ + 3;
+    while (deferred_.active && !stop_) advance();
+    const long until = bench_slot_ + kLatency + rtt_applied_ + 4;
+    while (!live_.empty() && bench_slot_ < until && !stop_) advance();
+  }
 }
 
 void Bench::release_core() {
@@ -392,6 +434,12 @@ void Bench::release_core() {
   initial_cfg_ = model_cfg_;
   rtt_applied_ = kRtt;
   changes_.clear();
+  clears_.clear();
+  counter_slack_.assign(kPorts, {});
+  irq_enable_ = 0;
+  irq_free_ = 0;
+  irq_previous_valid_ = false;
+  irq_quiet_until_ = -1;
   history_valid_.clear();
   history_word_.clear();
   deferred_ = Deferred{};
@@ -411,8 +459,8 @@ void Bench::release_core() {
 // Registers
 // =============================================================================
 
-ApbResult Bench::transfer(bool write, uint32_t address, uint32_t data) {
-  apb_.start(write, address, data);
+ApbResult Bench::transfer(bool write, uint32_t address, uint32_t data, uint32_t strobe) {
+  apb_.start(write, address, data, strobe);
   do advance();
   while (!apb_.result().done);
   return apb_.result();
@@ -456,6 +504,7 @@ void Bench::configure() {
 
   for (const auto& [address, data] : writes) {
     reg_write(address, data);
+    if (address == LPS_IRQ_ENABLE) irq_enable_ = data & kIrqBits;
     if (model_register(address, data, model_cfg_) && model_) {
       model_->set_config(model_cfg_);
       changes_.push_back({dut_slot_ + 1, model_cfg_});
@@ -464,7 +513,31 @@ void Bench::configure() {
 }
 
 // A CTRL write with R outside 1 to 64 leaves the whole register unchanged.
-bool Bench::model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg) const {
+// Byte lanes whose strobe is low keep the value of the register.
+bool Bench::model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg, uint32_t strobe) const {
+  uint32_t lanes = 0;
+  for (int k = 0; k < 4; ++k)
+    if ((strobe >> k) & 1) lanes |= 0xFFu << (8 * k);
+  const auto merge = [lanes, data](uint32_t current) { return (current & ~lanes) | (data & lanes); };
+  const uint32_t port_offset = (address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
+  const uint32_t port_index = (address - LPS_PORT_BASE) / LPS_PORT_STRIDE;
+  if (address == LPS_CTRL)
+    data = merge((cfg.enable ? LPS_CTRL_ENABLE_MASK : 0) | static_cast<uint32_t>(cfg.rtt_max) << LPS_CTRL_R_SHIFT);
+  else if (address == LPS_LINK_CFG)
+    data = merge(static_cast<uint32_t>(cfg.up_thresh) << LPS_LINK_CFG_UP_SHIFT |
+                 static_cast<uint32_t>(cfg.down_thresh) << LPS_LINK_CFG_DOWN_SHIFT |
+                 static_cast<uint32_t>(cfg.down_window) << LPS_LINK_CFG_WINDOW_SHIFT);
+  else if (address == LPS_CREDIT_CFG)
+    data = merge(static_cast<uint32_t>(cfg.credit_cap) << LPS_CREDIT_CFG_CAP_SHIFT);
+  else if (address >= LPS_PORT_BASE && port_index < static_cast<uint32_t>(kPorts) && port_offset == LPS_PORT_CTRL)
+    data = merge((cfg.port_enable[port_index] ? LPS_PORT_CTRL_ENABLE_MASK : 0) |
+                 (cfg.force_down[port_index] ? LPS_PORT_CTRL_FORCE_DOWN_MASK : 0));
+  else if (address >= LPS_PORT_BASE && port_index < static_cast<uint32_t>(kPorts) && port_offset == LPS_QUANTUM) {
+    std::array<int, kClasses> quantum{};
+    for (int c = 1; c < kClasses; ++c) quantum[c] = cfg.quantum[port_index][c];
+    data = merge(quantum_field(quantum));
+  }
+
   if (address == LPS_CTRL) {
     const int rtt = static_cast<int>(lps_field_get(data, LPS_CTRL_R_MASK, LPS_CTRL_R_SHIFT));
     if (rtt < 1 || rtt > kRtt) return false;
@@ -587,6 +660,7 @@ void Bench::slot_work() {
   }
   if (!core_in_reset_) {
     if (spec_.check("compare")) compare_outputs();
+    if (spec_.check("irq")) check_irq();
     observe_grants();
     if (deferred_.active && dut_slot_ >= deferred_.resolve_at) resolve_control();
   }
@@ -1005,10 +1079,10 @@ void Bench::run_traffic() {
       case_access(*event.access);
     } else if (event.reset->domain == ResetSpec::kApb) {
       figure("APB reset at traffic slot", std::to_string(traffic_slot()));
-      reset_apb();
+      reset_apb(*event.reset);
     } else {
       figure("core reset at traffic slot", std::to_string(traffic_slot()));
-      reset_core();
+      reset_core(*event.reset);
       configure();
       if (wait_links_up(kBringUpLimit)) figure("links up again at slot", std::to_string(all_up_slot_));
     }
@@ -1022,7 +1096,7 @@ void Bench::case_access(const AccessSpec& access) {
         << traffic_slot() << " (slot " << dut_slot_ << ")";
 
   lps::ModelConfig cfg = model_cfg_;
-  const bool control = access.write && model_register(access.address, access.data, cfg) && model_;
+  const bool control = access.write && model_register(access.address, access.data, cfg, access.strobe) && model_;
   if (control) {
     deferred_ = Deferred{};
     deferred_.active = true;
@@ -1031,11 +1105,34 @@ void Bench::case_access(const AccessSpec& access) {
     deferred_.cfg = cfg;
   }
 
-  const ApbResult result = transfer(access.write, access.address, access.data);
+  // status registers written through the APB port
+  const bool irq_register = access.write && (access.address == LPS_IRQ_ENABLE || access.address == LPS_IRQ_STATUS);
+  const std::array<long, 3> irq_before = irq_events();
+  int counter_before = 0;
+  const uint32_t offset = (access.address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
+  const uint32_t port = (access.address - LPS_PORT_BASE) / LPS_PORT_STRIDE;
+  const bool counter = access.write && access.address >= LPS_PORT_BASE && port < static_cast<uint32_t>(kPorts) &&
+                       offset >= LPS_CNT_CRC && offset < LPS_CNT_CRC + 4u * lps::EVENT_COUNT;
+  if (counter && model_)
+    counter_before = model_->counter(static_cast<int>(port), static_cast<lps::Event>((offset - LPS_CNT_CRC) / 4));
+  if (irq_register) irq_quiet_until_ = std::numeric_limits<long>::max();
+
+  const long start_slot = dut_slot_;
+  const ApbResult result = transfer(access.write, access.address, access.data, access.strobe);
+  if ((irq_register || counter) && !result.error && !result.timeout) clear_status(access, irq_before, counter_before);
+  if (irq_register) irq_quiet_until_ = dut_slot_ + 1;
   if (result.timeout) fail("register", where.str() + " timed out");
   if (!result.timeout && result.error != access.error)
     fail("register", where.str() + (access.error ? " completed without pslverr" : " got pslverr"));
-  if (!access.write && !result.error && (result.rdata & access.mask) != (access.data & access.mask))
+  // SLOT is compared with the slots that the read spans
+  if (!access.write && access.address == LPS_SLOT && !result.error) {
+    const long seen = result.rdata & 0xFFFF;
+    bool within = false;
+    for (long slot = start_slot - 1; slot <= dut_slot_ && !within; ++slot) within = (slot & 0xFFFF) == seen;
+    if (!within)
+      fail("register", where.str() + " returned slot " + std::to_string(seen) + ", the read spans slots " +
+                           std::to_string(start_slot) + " to " + std::to_string(dut_slot_));
+  } else if (!access.write && !result.error && (result.rdata & access.mask) != (access.data & access.mask))
     fail("register", where.str() + " returned " + hex32(result.rdata) + " expected " + hex32(access.data) +
                          " under mask " + hex32(access.mask));
   figure(where.str(), (result.error ? "pslverr" : "done") +
@@ -1065,11 +1162,14 @@ std::unique_ptr<lps::Model> Bench::replay(const std::vector<ControlChange>& chan
                                           std::vector<SlotRecord>* outputs, bool fill_images) {
   auto model = std::make_unique<lps::Model>(initial_cfg_);
   size_t next = 0;
+  size_t next_clear = 0;
   for (size_t k = 0; k < history_valid_.size(); ++k) {
     const long slot = static_cast<long>(k);
     for (; next < changes.size() && changes[next].slot <= slot; ++next)
       model->set_config(changes[next].cfg, changes[next].point);
     model->step(history_valid_[k], history_word_[k]);
+    for (; next_clear < clears_.size() && clears_[next_clear].slot <= slot; ++next_clear)
+      apply_clear(*model, clears_[next_clear]);
     if (slot < from) continue;
 
     if (outputs) outputs->push_back(model_record(*model));
@@ -1123,8 +1223,7 @@ void Bench::resolve_control() {
   if (deferred_.apply)
     for (long slot = deferred_.last; slot >= deferred_.first; --slot)
       for (const int point : points) slots.emplace_back(slot, point);
-  else
-    slots.emplace_back(-1, 0);
+  if (!deferred_.apply || deferred_.may_drop) slots.emplace_back(-1, 0);
 
   // consistent runs as bases
   std::vector<std::vector<ControlChange>> bases{changes_};
@@ -1175,6 +1274,7 @@ void Bench::resolve_control() {
   adopted_slot_ = matching.front().slot;
   adopted_point_ = matching.front().point;
   changes_ = matching.front().changes;
+  if (!changes_.empty()) model_cfg_ = changes_.back().cfg;
   model_ = std::move(matching.front().model);
   live_.clear();
   for (size_t k = 1; k < matching.size(); ++k) live_.push_back(std::move(matching[k]));
@@ -1184,7 +1284,7 @@ void Bench::resolve_control() {
     if (image_ring_[check.matching % kRing][check.voq] == 0) fail("image", check.where + " exceeds the image count");
   deferred_.image_checks.clear();
   deferred_.seen.clear();
-  if (live_.empty() && adopted_slot_ >= 0)
+  if (live_.empty() && (adopted_slot_ >= 0 || deferred_.may_drop))
     figure("control write took effect", effect_text());
 }
 
@@ -1192,6 +1292,7 @@ std::string Bench::effect_text() const {
   static const char* const kPoints[] = {"before the words", "before engine A samples",
                                         "before engine B commits", "before engine B samples",
                                         "before engine A commits"};
+  if (adopted_slot_ < 0) return std::string("never, the write was dropped");
   return "in the step of slot " + std::to_string(adopted_slot_) + ", " + kPoints[adopted_point_];
 }
 
@@ -1210,6 +1311,7 @@ bool Bench::compare_live() {
     adopted_slot_ = live_.front().slot;
     adopted_point_ = live_.front().point;
     changes_ = live_.front().changes;
+    if (!changes_.empty()) model_cfg_ = changes_.back().cfg;
     model_ = std::move(live_.front().model);
     live_.erase(live_.begin());
     replay(changes_, std::max(0L, dut_slot_ - kRing + 1), nullptr, true);
@@ -1249,6 +1351,92 @@ Bench::SlotRecord Bench::model_record(const lps::Model& model) const {
       record.xbar[e][o] = {entry.valid, entry.in_port};
     }
   return record;
+}
+
+// =============================================================================
+// Status written through the registers
+// =============================================================================
+
+void Bench::apply_clear(lps::Model& model, const ModelClear& clear) const {
+  if (clear.irq_bits) model.clear_irq(clear.irq_bits);
+  if (clear.port >= 0) model.clear_counter(clear.port, static_cast<lps::Event>(clear.event));
+}
+
+// events behind the IRQ_STATUS bits, summed over the ports
+std::array<long, 3> Bench::irq_events() const {
+  std::array<long, 3> events{};
+  if (!model_) return events;
+  for (int p = 0; p < kPorts; ++p) {
+    events[0] += model_->counter(p, lps::EVENT_LINK_DOWN);
+    events[1] += model_->counter(p, lps::EVENT_FORCED_DOWN);
+    events[2] += model_->counter(p, lps::EVENT_RTT_ERR);
+  }
+  return events;
+}
+
+// A clear lands somewhere in the access, so an event counted during the
+// access may be kept by the block. Such an IRQ_STATUS bit is left free until
+// the next clear, and such counter increments are allowed above the model.
+void Bench::clear_status(const AccessSpec& access, const std::array<long, 3>& irq_events_before,
+                         int counter_before) {
+  if (!model_) return;
+  ModelClear clear{dut_slot_, 0, -1, 0};
+  const bool low_lane = access.strobe & 1;
+  if (access.address == LPS_IRQ_ENABLE) {
+    if (low_lane) irq_enable_ = access.data & kIrqBits;
+    return;
+  }
+  if (access.address == LPS_IRQ_STATUS) {
+    clear.irq_bits = low_lane ? access.data & kIrqBits : 0;
+    const std::array<long, 3> after = irq_events();
+    for (int k = 0; k < 3; ++k) {
+      const uint32_t bit = 1u << k;
+      if (!(clear.irq_bits & bit)) continue;
+      if (after[k] != irq_events_before[k])
+        irq_free_ |= bit;
+      else
+        irq_free_ &= ~bit;
+    }
+  } else {
+    const uint32_t offset = (access.address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
+    clear.port = static_cast<int>((access.address - LPS_PORT_BASE) / LPS_PORT_STRIDE);
+    clear.event = static_cast<int>((offset - LPS_CNT_CRC) / 4);
+    counter_slack_[clear.port][clear.event] =
+        model_->counter(clear.port, static_cast<lps::Event>(clear.event)) - counter_before;
+  }
+  apply_clear(*model_, clear);
+  for (Candidate& candidate : live_) apply_clear(*candidate.model, clear);
+  clears_.push_back(clear);
+}
+
+// The pin may follow an event by up to one slot, and is compared only while
+// one model run is adopted and no interrupt register is being written.
+void Bench::check_irq() {
+  if (!model_ || deferred_.active || dut_slot_ <= irq_quiet_until_) {
+    irq_previous_valid_ = false;
+    return;
+  }
+  // Runs not yet told apart each give a level, and any of them may be right.
+  bool must = (model_->irq_status() & irq_enable_ & ~irq_free_) != 0;
+  bool may = ((model_->irq_status() | irq_free_) & irq_enable_) != 0;
+  for (const Candidate& candidate : live_) {
+    must &= (candidate.model->irq_status() & irq_enable_ & ~irq_free_) != 0;
+    may |= ((candidate.model->irq_status() | irq_free_) & irq_enable_) != 0;
+  }
+  const bool seen = top_->irq;
+  const bool now_right = seen ? may : !must;
+  const bool previous_right = irq_previous_valid_ && (seen ? irq_previous_may_ : !irq_previous_must_);
+  ++irq_compared_;
+  if (seen) ++irq_high_;
+  if (!now_right && !previous_right) {
+    std::ostringstream text;
+    text << "slot " << dut_slot_ << " irq " << seen << ", model IRQ_STATUS " << hex32(model_->irq_status())
+         << " IRQ_ENABLE " << hex32(irq_enable_);
+    fail("irq", text.str());
+  }
+  irq_previous_valid_ = true;
+  irq_previous_must_ = must;
+  irq_previous_may_ = may;
 }
 
 // =============================================================================
@@ -1480,7 +1668,7 @@ void Bench::check_counters() {
       const int before = model_->counter(p, kind);
       const uint32_t value = reg_read(LPS_PORT_REG(p, LPS_CNT_CRC + 4u * static_cast<uint32_t>(event)));
       if (!model_) break;
-      const int after = model_->counter(p, kind);
+      const int after = model_->counter(p, kind) + counter_slack_[p][event];
       totals[event] += value;
       if (static_cast<int>(value) < before || static_cast<int>(value) > after) {
         ++wrong;
@@ -1558,6 +1746,10 @@ void Bench::finish_checks() {
   if (spec_.check("xbar") && !faults && !had_core_reset_ && !downs && crossbar_.unused_configs() != 0)
     fail("xbar", std::to_string(crossbar_.unused_configs()) + " configurations without a cell");
   if (spec_.check("image") && !model_) fail("image", "no reference image to check against");
+  if (spec_.check("irq")) {
+    figure("irq pin", std::to_string(irq_high_) + " of " + std::to_string(irq_compared_) + " compared slots high");
+    if (irq_compared_ == 0) fail("irq", "the irq pin was never compared");
+  }
 
   if (spec_.check("imgport")) {
     std::ostringstream text;

@@ -50,7 +50,7 @@ class Bench {
   void run_cycles(long cycles);
   void run_slots(long slots);
   void reset_both();
-  void reset_core();
+  void reset_core(const ResetSpec& reset);
   void release_core();
   void configure();
   bool wait_links_up(long limit);
@@ -58,7 +58,7 @@ class Bench {
   uint32_t reg_read(uint32_t address);
   void reg_write(uint32_t address, uint32_t data);
   bool reg_access(bool write, uint32_t address, uint32_t data, uint32_t& rdata);
-  ApbResult transfer(bool write, uint32_t address, uint32_t data);
+  ApbResult transfer(bool write, uint32_t address, uint32_t data, uint32_t strobe = 0xF);
 
   // ---------------------------------------------------------------------------
   // Case events during traffic
@@ -66,8 +66,9 @@ class Bench {
   void run_traffic();
   void run_until(long tslot);
   void case_access(const AccessSpec& access);
-  bool model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg) const;
-  void reset_apb();
+  bool model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg, uint32_t strobe = 0xF) const;
+  void reset_apb(const ResetSpec& reset);
+  void start_waiting_access(const ResetSpec& reset);
   void prime_access(uint32_t expected_ctrl, long after_rises, const std::string& which);
   void finish_primed_access();
 
@@ -88,6 +89,21 @@ class Bench {
                                      std::vector<SlotRecord>* outputs, bool fill_images);
   void resolve_control();
   std::string effect_text() const;
+
+  // ---------------------------------------------------------------------------
+  // Status written through the registers: IRQ_STATUS and the counters
+  // ---------------------------------------------------------------------------
+  struct ModelClear {
+    long slot;                    // applied after the model step of this slot
+    uint32_t irq_bits;
+    int port;                     // counter cleared, or -1
+    int event;
+  };
+  void apply_clear(lps::Model& model, const ModelClear& clear) const;
+  void clear_status(const AccessSpec& access, const std::array<long, 3>& irq_events_before,
+                    int counter_before);
+  std::array<long, 3> irq_events() const;
+  void check_irq();
   std::string record_difference(const SlotRecord& expected, const SlotRecord& seen, long slot) const;
 
   // ---------------------------------------------------------------------------
@@ -166,6 +182,16 @@ class Bench {
   int rtt_applied_ = kRtt;
   lps::ModelConfig initial_cfg_;
   std::vector<ControlChange> changes_;
+  std::vector<ModelClear> clears_;
+  std::vector<std::array<int, lps::EVENT_COUNT>> counter_slack_;  // events that a clear may have kept
+  uint32_t irq_enable_ = 0;
+  uint32_t irq_free_ = 0;                             // IRQ_STATUS bits that may or may not be set
+  long irq_quiet_until_ = -1;
+  bool irq_previous_valid_ = false;
+  bool irq_previous_must_ = false;
+  bool irq_previous_may_ = false;
+  long irq_compared_ = 0;
+  long irq_high_ = 0;
   std::vector<std::vector<bool>> history_valid_;      // [slot][port] since core reset
   std::vector<std::vector<uint64_t>> history_word_;
   struct Deferred {
@@ -174,6 +200,7 @@ class Bench {
     long first = 0;
     long last = 0;
     long resolve_at = 0;
+    bool may_drop = false;        // write cut short by an APB reset
     lps::ModelConfig cfg;
     std::vector<SlotRecord> seen;                     // slots first + 1 on
     struct ImageCheck { long matching; int voq; std::string where; };
@@ -183,7 +210,7 @@ class Bench {
   // Runs of the model for slots of effect that the outputs have not told
   // apart yet. The adopted run is model_.
   struct Candidate {
-    long slot;
+    long slot;                    // -1 for a write that was dropped
     int point;
     std::unique_ptr<lps::Model> model;
     std::vector<ControlChange> changes;

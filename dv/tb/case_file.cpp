@@ -17,7 +17,7 @@ namespace {
 
 const std::set<std::string> kCheckNames = {"compare", "onetoone", "image",    "xbar",
                                            "cells",   "status",   "imgport",  "ports",
-                                           "counters"};
+                                           "counters", "irq"};
 
 // register names accepted in case files, port registers as NAME.PORT
 const std::map<std::string, uint32_t> kRegisters = {
@@ -353,6 +353,17 @@ CaseSpec load_case(const std::string& path) {
       else if (domain == "apb") reset.domain = ResetSpec::kApb;
       else line.fail("unknown reset " + domain);
       reset.at = line.integer();
+      if (line.more()) {
+        if (line.word() != "during") line.fail("reset takes during after its slot");
+        const std::string kind = line.word();
+        if (kind != "write" && kind != "read") line.fail("reset during takes write or read");
+        reset.during = true;
+        reset.write = kind == "write";
+        reset.address = line.address();
+        if (reset.write) reset.data = static_cast<uint32_t>(line.integer());
+        if (reset.domain == ResetSpec::kApb && reset.address == 0x0004)
+          line.fail("the access after an APB reset reads CTRL, so CTRL cannot be written during it");
+      }
       if (!spec.resets.empty() && reset.at <= spec.resets.back().at)
         line.fail("resets must be in slot order");
       spec.resets.push_back(reset);
@@ -371,6 +382,7 @@ CaseSpec load_case(const std::string& path) {
         const std::string option = line.word();
         if (option == "error") access.error = true;
         else if (option == "mask" && !access.write) access.mask = static_cast<uint32_t>(line.integer());
+        else if (option == "strobe" && access.write) access.strobe = static_cast<uint32_t>(line.integer()) & 0xF;
         else line.fail("unknown access option " + option);
       }
       spec.accesses.push_back(access);

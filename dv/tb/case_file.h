@@ -99,12 +99,19 @@ struct AccessSpec {
   uint32_t address = 0;
   uint32_t data = 0;
   uint32_t mask = 0xFFFFFFFFu;    // read compare mask
+  uint32_t strobe = 0xF;          // write byte lanes
   bool error = false;             // pslverr expected
 };
 
+// A reset of one domain, asserted while an access waits for the core when
+// `during` is set
 struct ResetSpec {
   enum Domain { kCore, kApb } domain = kCore;
   long at = 0;
+  bool during = false;
+  bool write = true;
+  uint32_t address = 0;
+  uint32_t data = 0;
 };
 
 struct CaseSpec {
