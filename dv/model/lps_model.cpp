@@ -1142,6 +1142,119 @@ int Model::inflight(int in_port, int out_port, int tclass) const {
   return impl_->inflight.at(size_t(in_port) * kVoqs + out_port * 4 + tclass);
 }
 
+namespace {
+
+struct Hasher {
+  uint64_t value = 0xCBF29CE484222325ull;
+  void add(uint64_t item) {
+    value ^= item + 0x9E3779B97F4A7C15ull + (value << 6) + (value >> 2);
+  }
+  void add_config(const ModelConfig& cfg) {
+    add(cfg.enable);
+    add(static_cast<uint64_t>(cfg.rtt_max));
+    add(static_cast<uint64_t>(cfg.up_thresh));
+    add(static_cast<uint64_t>(cfg.down_thresh));
+    add(static_cast<uint64_t>(cfg.down_window));
+    add(static_cast<uint64_t>(cfg.credit_cap));
+  }
+  void add_grant(const GrantField& grant) {
+    add(static_cast<uint64_t>(grant.valid) << 16 | static_cast<uint64_t>(grant.out_port) << 4 |
+        static_cast<uint64_t>(grant.tclass));
+  }
+};
+
+}  // namespace
+
+uint64_t Model::fingerprint() const {
+  const Impl& m = *impl_;
+  Hasher hash;
+
+  // controls
+  hash.add_config(m.cfg);
+  hash.add(m.enable_mask);
+  hash.add(m.force_mask);
+  for (const auto& row : m.quantum)
+    for (const int value : row) hash.add(static_cast<uint64_t>(value));
+  for (const auto& [point, config] : m.staged) {
+    hash.add(static_cast<uint64_t>(point));
+    hash.add_config(config);
+    for (const bool bit : config.port_enable) hash.add(bit);
+    for (const bool bit : config.force_down) hash.add(bit);
+    for (const auto& row : config.quantum)
+      for (const int value : row) hash.add(static_cast<uint64_t>(value));
+  }
+
+  // global state and links
+  hash.add(static_cast<uint64_t>(m.slot));
+  hash.add(static_cast<uint64_t>(m.rtt_applied));
+  hash.add(static_cast<uint64_t>(m.quiet));
+  hash.add(m.irq);
+  for (const Impl::Link& link : m.links) {
+    for (const int64_t value : {int64_t(link.state), int64_t(link.hold), int64_t(link.train_count),
+                                int64_t(link.train_has_last), int64_t(link.train_last),
+                                int64_t(link.marker_request), link.marker_slot, int64_t(link.marker_seq),
+                                int64_t(link.rtt), int64_t(link.delay), int64_t(link.next_position),
+                                int64_t(link.bad_count), link.bad_start, int64_t(link.suspect),
+                                int64_t(link.good_run), int64_t(link.xoff), int64_t(link.went_down)})
+      hash.add(static_cast<uint64_t>(value));
+  }
+  for (const auto& row : m.counters)
+    for (const int value : row) hash.add(static_cast<uint64_t>(value));
+
+  // image, queues and rings
+  for (const uint16_t value : m.image) hash.add(value);
+  for (const uint16_t value : m.inflight) hash.add(value);
+  for (const auto& queue : m.queues) {
+    hash.add(queue.size());
+    for (const Impl::QueuedWord& word : queue)
+      for (const int value : {word.seq, word.status, word.res_first, word.positions, word.snap_count,
+                              word.arr_count, word.arrival[0].out_port, word.arrival[0].tclass,
+                              word.arrival[1].out_port, word.arrival[1].tclass, word.next_op, word.total_ops})
+        hash.add(static_cast<uint64_t>(value));
+  }
+  for (const auto& ring : m.ring)
+    for (const Impl::RingEntry& entry : ring) {
+      hash.add_grant(entry.grant[0]);
+      hash.add_grant(entry.grant[1]);
+    }
+
+  // matching
+  for (int engine = 0; engine < 2; ++engine) {
+    for (const int value : m.grant_ptr[engine]) hash.add(static_cast<uint64_t>(value));
+    for (const int value : m.accept_ptr[engine]) hash.add(static_cast<uint64_t>(value));
+    for (const auto& row : m.deficit[engine])
+      for (const int value : row) hash.add(static_cast<uint64_t>(value));
+    for (const Impl::MatchingRecord& record : m.history[engine]) {
+      hash.add(static_cast<uint64_t>(record.slot));
+      for (const GrantField& grant : record.by_input) hash.add_grant(grant);
+    }
+  }
+  hash.add(m.pending_b);
+  for (const Impl::Pair& pair : m.pending_b_pairs)
+    hash.add(static_cast<uint64_t>(pair.in_port) << 24 | static_cast<uint64_t>(pair.out_port) << 16 |
+             static_cast<uint64_t>(pair.tclass) << 8 | static_cast<uint64_t>(pair.first_iteration));
+  for (const uint64_t row : m.pending_b_requests.full) hash.add(row);
+  for (const auto& row : m.pending_b_requests.by_class)
+    for (const uint64_t value : row) hash.add(value);
+  for (const uint64_t value : m.pending_b_requests.weighted_eligible) hash.add(value);
+  hash.add(m.pending_b_requests.diagonal);
+
+  // credits and audits
+  for (const auto* table : {&m.credit, &m.audit, &m.fc_last, &m.returns_gathered, &m.returns_due})
+    for (const auto& row : *table)
+      for (const int value : row) hash.add(static_cast<uint64_t>(value));
+  for (const auto& row : m.audit_start)
+    for (const int64_t value : row) hash.add(static_cast<uint64_t>(value));
+  for (const auto* table : {&m.grant_returns, &m.commit_total})
+    for (const auto& row : *table)
+      for (const long value : row) hash.add(static_cast<uint64_t>(value));
+  for (const Impl::SweepAudit& found : m.sweep_audits) {
+    hash.add(static_cast<uint64_t>(found.start_slot));
+    hash.add(static_cast<uint64_t>(found.out_port) << 8 | static_cast<uint64_t>(found.tclass));
+  }
+  return hash.value;
+}
+
 int Model::link_state(int port) const { return impl_->links.at(port).state; }
 int Model::rtt(int port) const { return impl_->links.at(port).rtt; }
 int Model::delay(int port) const { return impl_->links.at(port).delay; }

@@ -146,6 +146,10 @@ class Model {
   const std::vector<Grant>& last_commits() const;
   long validation_drops(int engine) const;      // accepted pairs not committed, cumulative
 
+  // Hash of every state that a later step can read, so that two runs with
+  // the same value behave the same from here on
+  uint64_t fingerprint() const;
+
   // Register view
   bool r_pending() const;                       // CTRL.r_pending
   int rtt_applied() const;                      // R in effect

@@ -388,6 +388,7 @@ void Bench::reset_apb(const ResetSpec& reset) {
     deferred_.first = dut_slot_;
     deferred_.resolve_at = std::numeric_limits<long>::max();
     deferred_.cfg = cfg;
+    deferred_.address = reset.address;
     deferred_.may_drop = true;
   }
   if (reset.during) start_waiting_access(reset);
@@ -1103,6 +1104,7 @@ void Bench::case_access(const AccessSpec& access) {
     deferred_.first = dut_slot_;
     deferred_.resolve_at = std::numeric_limits<long>::max();
     deferred_.cfg = cfg;
+    deferred_.address = access.address;
   }
 
   // status registers written through the APB port
@@ -1214,12 +1216,9 @@ std::string Bench::record_difference(const SlotRecord& expected, const SlotRecor
 
 void Bench::resolve_control() {
   deferred_.active = false;
-  // slots of effect, each at every point of the step where a control is read
+  // slots of effect, each at every point of the step that reads the register
   std::vector<std::pair<long, int>> slots;
-  const std::vector<int> points = kEngines == 1
-      ? std::vector<int>{lps::Model::POINT_COMMIT_A, lps::Model::POINT_SAMPLE_A, lps::Model::POINT_WORDS}
-      : std::vector<int>{lps::Model::POINT_COMMIT_A, lps::Model::POINT_SAMPLE_B, lps::Model::POINT_COMMIT_B,
-                         lps::Model::POINT_SAMPLE_A, lps::Model::POINT_WORDS};
+  const std::vector<int> points = effect_points(deferred_.address);
   if (deferred_.apply)
     for (long slot = deferred_.last; slot >= deferred_.first; --slot)
       for (const int point : points) slots.emplace_back(slot, point);
@@ -1252,6 +1251,12 @@ void Bench::resolve_control() {
         difference = k < outputs.size() ? record_difference(outputs[k], deferred_.seen[k],
                                                             deferred_.first + 1 + static_cast<long>(k))
                                         : "no model output";
+      // A run whose state equals one already kept adds nothing.
+      const uint64_t fingerprint = candidate.model ? candidate.model->fingerprint() : 0;
+      const bool repeated = std::any_of(matching.begin(), matching.end(), [&](const Candidate& kept) {
+        return kept.model->fingerprint() == fingerprint;
+      });
+      if (difference.empty() && repeated) continue;
       if (difference.empty()) {
         matching.push_back(std::move(candidate));
       } else if (!fallback.model) {
@@ -1259,6 +1264,8 @@ void Bench::resolve_control() {
         first_difference = difference;
       }
     }
+    if (matching.size() >= kLiveRuns)
+      figure("model runs", "limit of " + std::to_string(kLiveRuns) + " reached, later runs not tried");
     if (matching.empty()) {
       ++mismatches_;
       fail("compare", first_difference + " (no slot of effect of the write matches)");
@@ -1286,6 +1293,21 @@ void Bench::resolve_control() {
   deferred_.seen.clear();
   if (live_.empty() && (adopted_slot_ >= 0 || deferred_.may_drop))
     figure("control write took effect", effect_text());
+}
+
+// Points of a step that tell apart a write of this register. In IQ64 every
+// reader follows the words of the slot, so the step boundary is enough. In
+// CIOQ2 engine B samples and commits between the reads of engine A.
+std::vector<int> Bench::effect_points(uint32_t address) const {
+  using M = lps::Model;
+  if (kEngines == 1) return {M::POINT_WORDS};
+  const uint32_t offset = (address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
+  const bool port_register = address >= LPS_PORT_BASE;
+  if (address == LPS_CTRL || (port_register && offset == LPS_PORT_CTRL))
+    return {M::POINT_SAMPLE_B, M::POINT_SAMPLE_A, M::POINT_WORDS};
+  if (port_register && offset == LPS_QUANTUM) return {M::POINT_SAMPLE_B, M::POINT_WORDS};
+  if (address == LPS_CREDIT_CFG) return {M::POINT_SAMPLE_A, M::POINT_WORDS};
+  return {M::POINT_WORDS};
 }
 
 std::string Bench::effect_text() const {

@@ -89,6 +89,7 @@ class Bench {
                                      std::vector<SlotRecord>* outputs, bool fill_images);
   void resolve_control();
   std::string effect_text() const;
+  std::vector<int> effect_points(uint32_t address) const;
 
   // ---------------------------------------------------------------------------
   // Status written through the registers: IRQ_STATUS and the counters
@@ -201,6 +202,7 @@ class Bench {
     long last = 0;
     long resolve_at = 0;
     bool may_drop = false;        // write cut short by an APB reset
+    uint32_t address = 0;
     lps::ModelConfig cfg;
     std::vector<SlotRecord> seen;                     // slots first + 1 on
     struct ImageCheck { long matching; int voq; std::string where; };
