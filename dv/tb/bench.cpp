@@ -127,6 +127,7 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
   downs_.assign(kPorts, 0);
   downs_after_commit_.assign(kPorts, 0);
   down_slots_.assign(kPorts, {});
+  down_epochs_.assign(kPorts, {});
   lost_grant_slots_.assign(kPorts, {});
   lost_grants_.assign(kPorts, {});
   for (const TargetSpec& target : spec.targets)
@@ -776,12 +777,15 @@ void Bench::settle_lost_grants() {
     std::vector<LostGrants>& pending = lost_grants_[p];
     for (size_t k = 0; k < pending.size();) {
       const LostGrants& lost = pending[k];
+      // slot numbers restart at a core reset, so only downs of its epoch count
       long down = -1;
-      for (const long slot : down_slots_[p])
-        if (slot >= lost.departed && slot < lost.departed + rtt) {
+      for (size_t k = 0; k < down_slots_[p].size(); ++k) {
+        const long slot = down_slots_[p][k];
+        if (down_epochs_[p][k] == lost.epoch && slot >= lost.departed && slot < lost.departed + rtt) {
           down = slot;
           break;
         }
+      }
 
       bool settled = lost.epoch != epoch_ || (down < 0 && dut_slot_ >= lost.departed + rtt);
       if (!settled && down >= 0 && dut_slot_ >= down + kSweepSlots) {
@@ -1496,6 +1500,7 @@ void Bench::track_commits() {
     if (was_up_[p] && !up) {
       ++downs_[p];
       down_slots_[p].push_back(dut_slot_);
+      down_epochs_[p].push_back(epoch_);
       if (last_commit_[p] == dut_slot_ - 1) ++downs_after_commit_[p];
     }
     was_up_[p] = up;

@@ -315,6 +315,7 @@ class Bench {
   std::vector<long> downs_;
   std::vector<long> downs_after_commit_;
   std::vector<std::vector<long>> down_slots_;         // [port] slots leaving LINK_UP
+  std::vector<std::vector<unsigned>> down_epochs_;    // [port] core reset epoch of each
   std::vector<std::vector<long>> lost_grant_slots_;   // [port] departures of lost words with grants
   struct LostGrants {
     long departed;
