@@ -282,7 +282,8 @@ void Bench::advance() {
 
   if (context_.gotError() && !assert_reported_) {
     assert_reported_ = true;
-    fail("assert", "RTL assertion failed at " + std::to_string(now_) + " ps");
+    fail("assert", "RTL assertion failed at " + std::to_string(now_) + " ps, slot " + std::to_string(dut_slot_) +
+                       " phase " + std::to_string(phase_) + " (traffic slot " + std::to_string(traffic_slot()) + ")");
   }
 }
 
