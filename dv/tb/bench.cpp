@@ -1710,6 +1710,36 @@ void Bench::check_counters() {
   figure("event counters", wrong == 0 ? text.str() + "as the model" : std::to_string(wrong) + " wrong");
 }
 
+// After the drain every credit is at rest, so CREDIT of each output must
+// hold the model's count of every class, read before or after the access.
+void Bench::check_credit_registers() {
+  if (kEngines != 2) {
+    fail("credits", "CREDIT holds credits in CIOQ2 only");
+    return;
+  }
+  // The last freed counts reach the block up to one round trip and one class
+  // rotation after the egress buffers empty.
+  run_slots(kRtt + kLatency + 2 * kClasses);
+
+  int wrong = 0;
+  for (int o = 0; o < kPorts && !stop_ && model_; ++o) {
+    std::array<int, kClasses> before{};
+    for (int c = 0; c < kClasses; ++c) before[c] = model_->credit(o, c);
+    const uint32_t value = reg_read(LPS_PORT_REG(o, LPS_CREDIT));
+    if (!model_) break;
+    for (int c = 0; c < kClasses; ++c) {
+      const int seen = static_cast<int>((value >> (8 * c)) & 0xFF);
+      const int after = model_->credit(o, c);
+      if (seen == before[c] || seen == after) continue;
+      ++wrong;
+      fail("credits", "output " + std::to_string(o) + " class " + std::to_string(c) + " CREDIT " +
+                          std::to_string(seen) + ", model " + std::to_string(before[c]) + " then " +
+                          std::to_string(after));
+    }
+  }
+  figure("credits at the end", wrong == 0 ? "as the model" : std::to_string(wrong) + " classes wrong");
+}
+
 double Bench::carried_ratio() const {
   return stats_.offered_in_window == 0 ? 0.0
                                        : static_cast<double>(stats_.carried_in_window) /
@@ -1994,6 +2024,7 @@ bool Bench::run() {
 
   if (spec_.check("ports") && !stop_) check_ports();
   if (spec_.check("counters") && !stop_) check_counters();
+  if (spec_.check("credits") && !stop_) check_credit_registers();
   finish_checks();
   report_targets();
   const bool pass = errors_ == 0;

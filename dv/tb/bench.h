@@ -140,6 +140,7 @@ class Bench {
   void check_status_registers();
   void check_ports();
   void check_counters();
+  void check_credit_registers();
   void finish_checks();
   void report_targets();
   void figure(const std::string& label, const std::string& value);

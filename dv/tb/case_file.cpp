@@ -17,7 +17,7 @@ namespace {
 
 const std::set<std::string> kCheckNames = {"compare", "onetoone", "image",    "xbar",
                                            "cells",   "status",   "imgport",  "ports",
-                                           "counters", "irq"};
+                                           "counters", "irq",      "credits"};
 
 // register names accepted in case files, port registers as NAME.PORT
 const std::map<std::string, uint32_t> kRegisters = {
