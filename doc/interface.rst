@@ -353,7 +353,9 @@ of the current bring-up are ignored.
 In LINK_UP the link goes down when the number of bad words reaches the down
 threshold within the down window. The bad-word count starts at the first bad
 word and is cleared *W* slots later, where *W* is the down window. A down
-threshold of 0 acts as 1.
+threshold of 0 acts as 1. A count that is running when the down window is
+written is cleared *W* slots after its first bad word, with the *W* in effect
+at that word. The new *W* applies to counts that start after the write.
 
 The link is also forced down, whatever the thresholds, when the oldest
 unresolved ring position reaches an age of 120 slots (section 7.3), and when
@@ -775,6 +777,12 @@ core scheduling with its current registers. While ``presetn`` is low
 core when ``presetn`` was asserted is carried out or dropped (order free), and
 the handshake returns to idle before the next access starts. An access in the
 first cycle after ``presetn`` is released completes normally.
+
+``irq`` is driven in the ``pclk`` domain through a two-stage synchronizer
+from IRQ_STATUS and IRQ_ENABLE of the core. It follows a change of either
+register within three ``pclk`` cycles, is low while ``presetn`` is low, and
+shows the level of the core again on the second ``pclk`` edge after
+``presetn`` is released.
 
 13. Contention
 ==============
