@@ -210,6 +210,7 @@ struct Model::Impl {
     int next_position = 0;                      // first position not covered
     int bad_count = 0;
     int64_t bad_start = 0;
+    int bad_window = 0;                         // down window at the first bad word
     bool suspect = false;
     int good_run = 0;
     bool xoff = false;
@@ -604,7 +605,7 @@ void Model::Impl::update_link(int port, bool valid, uint64_t word, bool pending)
         go_down(port, LINK_DOWN, forced);
         break;
       }
-      if (link.bad_count > 0 && slot - link.bad_start >= (cfg.down_window & 0xFF))
+      if (link.bad_count > 0 && slot - link.bad_start >= link.bad_window)
         link.bad_count = 0;
 
       int event = -1;
@@ -625,7 +626,10 @@ void Model::Impl::update_link(int port, bool valid, uint64_t word, bool pending)
         count(port, event);
         link.suspect = true;
         link.good_run = 0;
-        if (link.bad_count == 0) link.bad_start = slot;
+        if (link.bad_count == 0) {
+          link.bad_start = slot;
+          link.bad_window = cfg.down_window & 0xFF;
+        }
         if (++link.bad_count >= std::max(cfg.down_thresh & 0xFF, 1)) {
           go_down(port, LINK_DOWN, false);
           break;
@@ -1194,7 +1198,8 @@ uint64_t Model::fingerprint() const {
                                 int64_t(link.train_has_last), int64_t(link.train_last),
                                 int64_t(link.marker_request), link.marker_slot, int64_t(link.marker_seq),
                                 int64_t(link.rtt), int64_t(link.delay), int64_t(link.next_position),
-                                int64_t(link.bad_count), link.bad_start, int64_t(link.suspect),
+                                int64_t(link.bad_count), link.bad_start, int64_t(link.bad_window),
+                                int64_t(link.suspect),
                                 int64_t(link.good_run), int64_t(link.xoff), int64_t(link.went_down)})
       hash.add(static_cast<uint64_t>(value));
   }

@@ -264,6 +264,7 @@ void Bench::advance() {
     if (apb_release_pending_) {
       apb_release_pending_ = false;
       apb_in_reset_ = false;
+      apb_release_rises_ = pclk_rises_;
       top_->presetn = 1;
     }
     if (prime_ && !apb_in_reset_ && pclk_rises_ >= prime_after_rises_) {
@@ -441,7 +442,7 @@ void Bench::release_core() {
   counter_slack_.assign(kPorts, {});
   irq_enable_ = 0;
   irq_free_ = 0;
-  irq_previous_valid_ = false;
+  irq_levels_.clear();
   irq_quiet_until_ = -1;
   history_valid_.clear();
   history_word_.clear();
@@ -1436,11 +1437,23 @@ void Bench::clear_status(const AccessSpec& access, const std::array<long, 3>& ir
   clears_.push_back(clear);
 }
 
-// The pin may follow an event by up to one slot, and is compared only while
-// one model run is adopted and no interrupt register is being written.
+// The pin is driven in the pclk domain through a two-stage synchronizer. It
+// follows the core within three pclk cycles, so the levels of the last
+// kIrqLag slots are accepted. It is low while presetn is low and shows the
+// core again from the second pclk edge after the release.
 void Bench::check_irq() {
+  const bool seen = top_->irq;
+  if (apb_in_reset_) {
+    if (seen) fail("irq", "slot " + std::to_string(dut_slot_) + " irq high while presetn is low");
+    irq_levels_.clear();
+    return;
+  }
+  if (pclk_rises_ < apb_release_rises_ + 2) {
+    irq_levels_.clear();
+    return;
+  }
   if (!model_ || deferred_.active || dut_slot_ <= irq_quiet_until_) {
-    irq_previous_valid_ = false;
+    irq_levels_.clear();
     return;
   }
   // Runs not yet told apart each give a level, and any of them may be right.
@@ -1450,20 +1463,19 @@ void Bench::check_irq() {
     must &= (candidate.model->irq_status() & irq_enable_ & ~irq_free_) != 0;
     may |= ((candidate.model->irq_status() | irq_free_) & irq_enable_) != 0;
   }
-  const bool seen = top_->irq;
-  const bool now_right = seen ? may : !must;
-  const bool previous_right = irq_previous_valid_ && (seen ? irq_previous_may_ : !irq_previous_must_);
+  irq_levels_.push_front({must, may});
+  if (irq_levels_.size() > kIrqLag) irq_levels_.pop_back();
+  const bool right = std::any_of(irq_levels_.begin(), irq_levels_.end(), [seen](const IrqLevel& level) {
+    return seen ? level.may : !level.must;
+  });
   ++irq_compared_;
   if (seen) ++irq_high_;
-  if (!now_right && !previous_right) {
+  if (!right) {
     std::ostringstream text;
     text << "slot " << dut_slot_ << " irq " << seen << ", model IRQ_STATUS " << hex32(model_->irq_status())
          << " IRQ_ENABLE " << hex32(irq_enable_);
     fail("irq", text.str());
   }
-  irq_previous_valid_ = true;
-  irq_previous_must_ = must;
-  irq_previous_may_ = may;
 }
 
 // =============================================================================

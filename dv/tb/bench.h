@@ -189,9 +189,10 @@ class Bench {
   uint32_t irq_enable_ = 0;
   uint32_t irq_free_ = 0;                             // IRQ_STATUS bits that may or may not be set
   long irq_quiet_until_ = -1;
-  bool irq_previous_valid_ = false;
-  bool irq_previous_must_ = false;
-  bool irq_previous_may_ = false;
+  static constexpr int kIrqLag = 3;                   // slots of expectations kept for the pin
+  struct IrqLevel { bool must; bool may; };
+  std::deque<IrqLevel> irq_levels_;                   // newest first
+  long apb_release_rises_ = 0;
   long irq_compared_ = 0;
   long irq_high_ = 0;
   std::vector<std::vector<bool>> history_valid_;      // [slot][port] since core reset
