@@ -145,6 +145,7 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
           case InjectSpec::kCorrupt: faults.corrupt = inject.rate; break;
           case InjectSpec::kDrop: faults.drop = inject.rate; break;
           case InjectSpec::kDuplicate: faults.duplicate = inject.rate; break;
+          case InjectSpec::kRange: faults.range = inject.rate; break;
           case InjectSpec::kStale:
             faults.stale = inject.rate;
             faults.stale_age = inject.length;

@@ -168,6 +168,10 @@ void parse_inject(LineReader& line, CaseSpec& spec) {
     inject.kind = InjectSpec::kLoss;
     inject.at = line.integer();
     inject.length = line.integer();
+  } else if (kind == "range") {
+    inject.kind = InjectSpec::kRange;
+    inject.rate = line.real();
+    if (inject.direction != InjectSpec::kIngress) line.fail("range is an ingress fault");
   } else if (kind == "stale_marker") {
     inject.kind = InjectSpec::kStaleMarker;
     inject.length = line.integer();

@@ -50,7 +50,7 @@ struct PauseSpec {
 struct InjectSpec {
   enum Direction { kGrant, kIngress, kBoth } direction = kBoth;
   PortRange ports;
-  enum Kind { kCorrupt, kDrop, kDuplicate, kStale, kLoss, kStaleMarker, kSeqLoss } kind = kCorrupt;
+  enum Kind { kCorrupt, kDrop, kDuplicate, kStale, kLoss, kStaleMarker, kSeqLoss, kRange } kind = kCorrupt;
   double rate = 0.0;
   long at = 0;                    // traffic slot of a loss run
   long length = 0;                // loss run length, stale age, marker offset

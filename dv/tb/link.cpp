@@ -48,6 +48,10 @@ LinkWord Link::transfer(const LinkWord& sent, long traffic_slot) {
     out = history_[history_.size() - faults_.stale_age];
     faulty = true;
   }
+  if (!faulty && out.valid && faults_.range > 0.0 && unit_(rng_) < faults_.range) {
+    out.word = range_error(out.word);
+    faulty = true;
+  }
   if (!faulty && out.valid && faults_.corrupt > 0.0 && unit_(rng_) < faults_.corrupt) {
     out.word ^= uint64_t{1} << (rng_() % 64);
     faulty = true;
@@ -66,6 +70,37 @@ LinkWord Link::transfer(const LinkWord& sent, long traffic_slot) {
   history_.push_back(clean);
   if (history_.size() > 256) history_.pop_front();
   return out;
+}
+
+uint64_t Link::range_error(uint64_t word) {
+  enum Kind { kCountThree, kUnusedRecord, kOutputAbove, kEcho, kFlowBits, kKinds };
+  IngressWord fields = decode_ingress(word);
+  int kind = static_cast<int>(rng_() % kKinds);
+  if (kind == kOutputAbove && kPorts == 64) kind = kEcho;
+  if (kind == kFlowBits && LPS_ENGINES != 1) kind = kCountThree;
+
+  switch (kind) {
+    case kCountThree:
+      return seal(word | uint64_t{3} << 54);
+    case kUnusedRecord: {
+      // output 1 class 1 in the second record, which the count leaves unused
+      if (fields.arr_count == 2) fields.arr_count = 1;
+      const uint64_t bits = encode(fields) & ~uint64_t{0xFFFF};
+      return seal(bits | uint64_t{5} << 38);
+    }
+    case kOutputAbove:
+      fields.arr_count = fields.arr_count == 0 ? 1 : fields.arr_count;
+      fields.arr[0].out_port = kPorts + static_cast<int>(rng_() % (64 - kPorts));
+      break;
+    case kEcho:
+      fields.marker_echo = true;
+      break;
+    default:
+      if (rng_() % 2) fields.egress_fc |= 0x2;
+      else fields.egress_empty = true;
+      break;
+  }
+  return encode(fields);
 }
 
 }  // namespace tb

@@ -42,6 +42,7 @@ struct LinkFaults {
   double drop = 0.0;
   double duplicate = 0.0;
   double stale = 0.0;
+  double range = 0.0;             // ingress word with good CRC and a range error
   long stale_age = 1;
   struct Run { long first, last; };
   std::vector<Run> losses;        // traffic slots, inclusive
@@ -58,6 +59,9 @@ class Link {
 
   // Push the word sent in this slot and return the one delivered.
   LinkWord transfer(const LinkWord& sent, long traffic_slot);
+
+  // The word with one range error of section 6.3, sealed again
+  uint64_t range_error(uint64_t word);
 
   // Replace the word delivered `slots_ahead` slots from now by a copy with
   // good CRC that carries `seq` and no marker echo.
