@@ -1675,12 +1675,32 @@ void Bench::check_status_registers() {
 // A read spans several slots, so the model value at its start or its end is
 // accepted.
 void Bench::check_ports() {
+  // suspect, XOFF and the audits of the port's output classes
+  const auto flags = [this](int p) {
+    uint32_t value = (model_->suspect(p) ? LPS_PORT_STATUS_SUSPECT_MASK : 0) |
+                     (model_->xoff(p) ? LPS_PORT_STATUS_XOFF_MASK : 0);
+    for (int c = 0; c < kClasses; ++c)
+      if (model_->audit(p, c) != 0) value |= 1u << (LPS_PORT_STATUS_AUDIT_SHIFT + c);
+    return value;
+  };
+  constexpr uint32_t kFlagMask = LPS_PORT_STATUS_SUSPECT_MASK | LPS_PORT_STATUS_XOFF_MASK | LPS_PORT_STATUS_AUDIT_MASK;
+
   int wrong = 0;
   for (int p = 0; p < kPorts && !stop_ && model_; ++p) {
     const int state_before = model_->link_state(p);
+    const uint32_t flags_before = flags(p);
     const uint32_t status = reg_read(LPS_PORT_REG(p, LPS_PORT_STATUS));
     if (!model_) break;
     const int state_after = model_->link_state(p);
+    const uint32_t flags_after = flags(p);
+    const uint32_t flags_seen = status & kFlagMask;
+    if (flags_seen != flags_before && flags_seen != flags_after) {
+      std::ostringstream text;
+      text << "port " << p << " PORT_STATUS flags " << hex32(flags_seen) << ", model " << hex32(flags_before)
+           << " then " << hex32(flags_after) << " (suspect bit 3, XOFF bit 4, audits 11:8)";
+      fail("ports", text.str());
+      ++wrong;
+    }
     const int state = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_STATE_MASK, LPS_PORT_STATUS_STATE_SHIFT));
     const int rtt = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_RTT_MASK, LPS_PORT_STATUS_RTT_SHIFT));
     const int delay = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_DELAY_MASK, LPS_PORT_STATUS_DELAY_SHIFT));
