@@ -1824,6 +1824,10 @@ void Bench::finish_checks() {
             text << cells << " cells at the card, model I " << model_->image(p, o, c) << " N "
                  << model_->inflight(p, o, c) << ", XOFF " << model_->xoff(o) << ", card pre-queue "
                  << cards_[p].pending();
+            if (kEngines == 2)
+              text << ", credit " << model_->credit(o, c) << " audit " << model_->audit(o, c) << " returns "
+                   << model_->credit_returns(o, c) << " freed " << egress_[o].freed(c) << " reported "
+                   << model_->egress_seen(o, c);
             figure("VOQ (" + std::to_string(p) + "," + std::to_string(o) + ") class " + std::to_string(c),
                    text.str());
           }
