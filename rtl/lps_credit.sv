@@ -47,9 +47,11 @@ module lps_credit
   localparam int unsigned SUM_W = $clog2(SLOT_CYCLES * P + 2 ** FC_W);
   localparam int unsigned TOTAL_W = SUM_W + 1;
 
-  // Return stream of one slot. Missed resolutions come in the window read
-  // phases, engine A cancels in the last phase and engine B cancels are
-  // replayed in phase 2, which the window leaves free.
+  // Return stream of one slot. Missed resolutions come two cycles after each
+  // window pick, engine A cancels in the last phase and engine B cancels are
+  // replayed in phase 2. Phase 2 also carries the resolutions of the last
+  // CIOQ2 pick, so the replay replaces only the inputs that have a cancel. Such
+  // an input is down and its queue is empty, so it has no resolution to lose.
   localparam logic [PHASE_W-1:0] PH_CANCEL_A = PHASE_W'(SLOT_CYCLES - 1);
   localparam logic [PHASE_W-1:0] PH_CANCEL_B = 3'd2;
   localparam logic [PHASE_W-1:0] PH_WORD = PH_COMMIT_A;
@@ -77,6 +79,37 @@ module lps_credit
   end else begin : g_credit
 
     // =========================================================================
+    // Phase strobes
+    // =========================================================================
+
+    // The strobes are registered from the next phase, so the phase input
+    // drives these few flops only and the wide selects start at local flops.
+    logic               at_cancel_a;
+    logic               at_cancel_b;
+    logic               at_commit_b;
+    logic               word_slot;
+    logic               add_slot;
+    logic [PHASE_W-1:0] next_phase;
+
+    assign next_phase = phase + PHASE_W'(1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        at_cancel_a <= PHASE_W'(0) == PH_CANCEL_A;
+        at_cancel_b <= PHASE_W'(0) == PH_CANCEL_B;
+        at_commit_b <= PHASE_W'(0) == PH_COMMIT_B;
+        word_slot   <= PHASE_W'(0) == PH_WORD;
+        add_slot    <= PHASE_W'(0) == PH_ADD;
+      end else begin
+        at_cancel_a <= next_phase == PH_CANCEL_A;
+        at_cancel_b <= next_phase == PH_CANCEL_B;
+        at_commit_b <= next_phase == PH_COMMIT_B;
+        word_slot   <= next_phase == PH_WORD;
+        add_slot    <= next_phase == PH_ADD;
+      end
+    end
+
+    // =========================================================================
     // Return events
     // =========================================================================
 
@@ -95,7 +128,7 @@ module lps_credit
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         cancel_b <= '0;
-      end else if (phase == PH_CANCEL_A) begin
+      end else if (at_cancel_a) begin
         cancel_b <= cancelled[E-1];
       end
     end
@@ -103,8 +136,8 @@ module lps_credit
     always_comb begin
       for (int i = 0; i < P; i++) begin
         event_next[i] = res_grant(res_evt[i], 1'b0);
-        if (phase == PH_CANCEL_A) event_next[i] = cancelled[0][i];
-        if (phase == PH_CANCEL_B) event_next[i] = cancel_b[i];
+        if (at_cancel_a && cancelled[0][i].valid) event_next[i] = cancelled[0][i];
+        if (at_cancel_b && cancel_b[i].valid) event_next[i] = cancel_b[i];
       end
     end
 
@@ -198,11 +231,8 @@ module lps_credit
     logic             [P-1:0][C-1:0]           word_empty;
     logic             [P-1:0]                  was_up;
     logic             [P-1:0]                  came_up;
-    logic                                      word_slot;
-
     // Words take effect at the edge ending the engine A commit phase, after
     // the commit of m(s) and before the sampling of m(s+1).
-    assign word_slot = phase == PH_WORD;
 
     always_comb begin
       for (int o = 0; o < P; o++) begin
@@ -243,9 +273,6 @@ module lps_credit
 
     // The sum of slot s closes at the add in phase 5 of slot s + 1. The part
     // counts loaded at that edge belong to phase 3, which carries no event.
-    logic add_slot;
-
-    assign add_slot = phase == PH_ADD;
 
     always_comb begin
       for (int o = 0; o < P; o++) begin
@@ -343,8 +370,8 @@ module lps_credit
     // Its select is the early crossbar entry, and the late valid bits only
     // gate the result.
     always_comb begin
-      commit_engine = (phase == PH_COMMIT_B) ? commit[E-1] : commit[0];
-      xbar_engine   = (phase == PH_COMMIT_B) ? commit_xbar[E-1] : commit_xbar[0];
+      commit_engine = at_commit_b ? commit[E-1] : commit[0];
+      xbar_engine   = at_commit_b ? commit_xbar[E-1] : commit_xbar[0];
       for (int o = 0; o < P; o++) begin
         consume[o] = commit_xbar[0][o].valid || commit_xbar[E-1][o].valid
                    ? C'(1) << commit_engine[xbar_engine[o].in_port[INDEX_W-1:0]].tclass : '0;
@@ -501,6 +528,7 @@ module lps_credit
     logic [       E-1:0]        engine_commits;
     logic [       P-1:0]        cancel_up;
     logic                       missed_none;
+    logic [       P-1:0]        missed_cancelled;
     logic                       event_any;
 
     // A lowered capacity leaves higher counters in place. Such a counter is
@@ -548,11 +576,22 @@ module lps_credit
       event_any   = 1'b0;
       for (int i = 0; i < P; i++) event_any |= g_credit.event_next[i].valid;
       for (int i = 0; i < P; i++) missed_none &= !(res_evt[i].valid && res_evt[i].missed);
+      for (int i = 0; i < P; i++) begin
+        missed_cancelled[i] = res_evt[i].valid && res_evt[i].missed
+                           && ((phase == PH_CANCEL_A && cancelled[0][i].valid)
+                               || (phase == PH_CANCEL_B && g_credit.cancel_b[i].valid));
+      end
       for (int e = 0; e < E; e++) begin
         engine_commits[e] = 1'b0;
         for (int o = 0; o < P; o++) engine_commits[e] |= commit_xbar[e][o].valid;
       end
     end
+
+    a_strobes_follow_phase :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      g_credit.at_cancel_a == (phase == PH_CANCEL_A) && g_credit.at_cancel_b == (phase == PH_CANCEL_B)
+      && g_credit.at_commit_b == (phase == PH_COMMIT_B) && g_credit.word_slot == (phase == PH_WORD)
+      && g_credit.add_slot == (phase == PH_ADD));
 
     a_cancel_in_last_phase :
     assert property (@(posedge clk) disable iff (!rst_n) (|cancelled) |-> phase == PH_CANCEL_A);
@@ -565,7 +604,10 @@ module lps_credit
 
     a_missed_in_window :
     assert property (@(posedge clk) disable iff (!rst_n)
-      phase inside {PH_CANCEL_A, PH_CANCEL_B, PH_COMMIT_A} |-> missed_none);
+      phase inside {PH_CANCEL_A, PH_COMMIT_A} |-> missed_none);
+
+    a_missed_not_cancelled :
+    assert property (@(posedge clk) disable iff (!rst_n) missed_cancelled == '0);
 
     a_one_engine_commits :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(engine_commits));
