@@ -2061,7 +2061,9 @@ bool Bench::run() {
 
   if (spec_.check("ports") && !stop_) check_ports();
   if (spec_.check("counters") && !stop_) check_counters();
-  if (spec_.check("credits") && !stop_) check_credit_registers();
+  // Every CIOQ2 case that drains ends with the credits compared.
+  const bool credits = spec_.check("credits") || (kEngines == 2 && spec_.drain > 0);
+  if (credits && !stop_) check_credit_registers();
   finish_checks();
   report_targets();
   const bool pass = errors_ == 0;
