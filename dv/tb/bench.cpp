@@ -1443,18 +1443,20 @@ void Bench::clear_status(const AccessSpec& access, const std::array<long, 3>& ir
 // kIrqLag slots are accepted. It is low while presetn is low and shows the
 // core again from the second pclk edge after the release.
 void Bench::check_irq() {
+  // A slot that is not compared accepts either level, so that the lag of
+  // the pin still covers an event of its last slots.
   const bool seen = top_->irq;
+  const auto skip = [this]() {
+    irq_levels_.push_front({false, true});
+    if (irq_levels_.size() > kIrqLag) irq_levels_.pop_back();
+  };
   if (apb_in_reset_) {
     if (seen) fail("irq", "slot " + std::to_string(dut_slot_) + " irq high while presetn is low");
-    irq_levels_.clear();
+    skip();
     return;
   }
-  if (pclk_rises_ < apb_release_rises_ + 2) {
-    irq_levels_.clear();
-    return;
-  }
-  if (!model_ || deferred_.active || dut_slot_ <= irq_quiet_until_) {
-    irq_levels_.clear();
+  if (pclk_rises_ < apb_release_rises_ + 2 || !model_ || deferred_.active || dut_slot_ <= irq_quiet_until_) {
+    skip();
     return;
   }
   // Runs not yet told apart each give a level, and any of them may be right.
@@ -1676,25 +1678,42 @@ void Bench::check_status_registers() {
 // accepted.
 void Bench::check_ports() {
   // suspect, XOFF and the audits of the port's output classes
-  const auto flags = [this](int p) {
-    uint32_t value = (model_->suspect(p) ? LPS_PORT_STATUS_SUSPECT_MASK : 0) |
-                     (model_->xoff(p) ? LPS_PORT_STATUS_XOFF_MASK : 0);
+  const auto flags_of = [](const lps::Model& model, int p) {
+    uint32_t value = (model.suspect(p) ? LPS_PORT_STATUS_SUSPECT_MASK : 0) |
+                     (model.xoff(p) ? LPS_PORT_STATUS_XOFF_MASK : 0);
     for (int c = 0; c < kClasses; ++c)
-      if (model_->audit(p, c) != 0) value |= 1u << (LPS_PORT_STATUS_AUDIT_SHIFT + c);
+      if (model.audit(p, c) != 0) value |= 1u << (LPS_PORT_STATUS_AUDIT_SHIFT + c);
     return value;
   };
+
+  // Runs not yet told apart by the outputs may differ in their link events.
+  struct Seen { uint32_t flags; int state; };
+  const auto views = [&](int p) {
+    std::vector<Seen> list{{flags_of(*model_, p), model_->link_state(p)}};
+    for (const Candidate& candidate : live_)
+      list.push_back({flags_of(*candidate.model, p), candidate.model->link_state(p)});
+    return list;
+  };
+  const auto flags = [&](int p) { return flags_of(*model_, p); };
   constexpr uint32_t kFlagMask = LPS_PORT_STATUS_SUSPECT_MASK | LPS_PORT_STATUS_XOFF_MASK | LPS_PORT_STATUS_AUDIT_MASK;
 
   int wrong = 0;
   for (int p = 0; p < kPorts && !stop_ && model_; ++p) {
     const int state_before = model_->link_state(p);
     const uint32_t flags_before = flags(p);
+    std::vector<Seen> accepted = views(p);
     const uint32_t status = reg_read(LPS_PORT_REG(p, LPS_PORT_STATUS));
     if (!model_) break;
     const int state_after = model_->link_state(p);
     const uint32_t flags_after = flags(p);
+    for (const Seen& view : views(p)) accepted.push_back(view);
     const uint32_t flags_seen = status & kFlagMask;
-    if (flags_seen != flags_before && flags_seen != flags_after) {
+    const int state_seen = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_STATE_MASK, LPS_PORT_STATUS_STATE_SHIFT));
+    const bool flags_known = std::any_of(accepted.begin(), accepted.end(),
+                                         [&](const Seen& view) { return view.flags == flags_seen; });
+    const bool state_known = std::any_of(accepted.begin(), accepted.end(),
+                                         [&](const Seen& view) { return view.state == state_seen; });
+    if (!flags_known) {
       std::ostringstream text;
       text << "port " << p << " PORT_STATUS flags " << hex32(flags_seen) << ", model " << hex32(flags_before)
            << " then " << hex32(flags_after) << " (suspect bit 3, XOFF bit 4, audits 11:8)";
@@ -1704,7 +1723,7 @@ void Bench::check_ports() {
     const int state = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_STATE_MASK, LPS_PORT_STATUS_STATE_SHIFT));
     const int rtt = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_RTT_MASK, LPS_PORT_STATUS_RTT_SHIFT));
     const int delay = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_DELAY_MASK, LPS_PORT_STATUS_DELAY_SHIFT));
-    bool right = state == state_before || state == state_after;
+    bool right = state_known;
     if (state == LPS_LINK_UP && state_after == LPS_LINK_UP)
       right &= rtt == model_->rtt(p) && delay == model_->delay(p);
     if (!right) {
@@ -1726,10 +1745,22 @@ void Bench::check_counters() {
   for (int p = 0; p < kPorts && !stop_ && model_; ++p)
     for (int event = 0; event < lps::EVENT_COUNT && model_; ++event) {
       const auto kind = static_cast<lps::Event>(event);
-      const int before = model_->counter(p, kind);
+      // Runs not yet told apart by the outputs may differ in their events,
+      // so the lowest count before and the highest after bound the read.
+      const auto lowest = [&] {
+        int count = model_->counter(p, kind);
+        for (const Candidate& candidate : live_) count = std::min(count, candidate.model->counter(p, kind));
+        return count;
+      };
+      const auto highest = [&] {
+        int count = model_->counter(p, kind);
+        for (const Candidate& candidate : live_) count = std::max(count, candidate.model->counter(p, kind));
+        return count;
+      };
+      const int before = lowest();
       const uint32_t value = reg_read(LPS_PORT_REG(p, LPS_CNT_CRC + 4u * static_cast<uint32_t>(event)));
       if (!model_) break;
-      const int after = model_->counter(p, kind) + counter_slack_[p][event];
+      const int after = highest() + counter_slack_[p][event];
       totals[event] += value;
       if (static_cast<int>(value) < before || static_cast<int>(value) > after) {
         ++wrong;
