@@ -210,6 +210,7 @@ struct Model::Impl {
     int next_position = 0;                      // first position not covered
     int bad_count = 0;
     int64_t bad_start = 0;
+    int bad_window = 0;                         // down window at the first bad word
     bool suspect = false;
     int good_run = 0;
     bool xoff = false;
@@ -316,6 +317,8 @@ struct Model::Impl {
   std::vector<std::array<int, 4>> returns_gathered;  // slot being stepped
   std::vector<std::array<int, 4>> returns_due;       // previous slot
   std::vector<std::array<long, 4>> grant_returns;    // missed and cancelled
+  std::vector<std::array<long, 4>> commit_total;
+  std::vector<std::array<Closed, 4>> closed;
   std::vector<SweepAudit> sweep_audits;
 
   // outputs
@@ -325,6 +328,10 @@ struct Model::Impl {
 
   explicit Impl(const ModelConfig& config);
   void apply_config(const ModelConfig& config);
+  void apply_staged(int point);
+
+  // controls written for a later point of the next step
+  std::vector<std::pair<int, ModelConfig>> staged;
   void step(const std::vector<bool>& rx_valid, const std::vector<uint64_t>& rx_word);
 
   // links
@@ -388,6 +395,9 @@ Model::Impl::Impl(const ModelConfig& config)
   returns_gathered.assign(ports, {});
   returns_due.assign(ports, {});
   grant_returns.assign(ports, {});
+  commit_total.assign(ports, {});
+  closed.assign(ports, {});
+  for (auto& row : closed) row.fill(Closed{-1, 0, 0});
   tx.assign(ports, 0);
 
   for (int engine = 0; engine < 2; ++engine) {
@@ -427,6 +437,14 @@ void Model::Impl::apply_config(const ModelConfig& config) {
       for (int tclass = 1; tclass < 4; ++tclass)
         quantum[port][tclass] = config.quantum[port][tclass] & 0xF;
   }
+}
+
+void Model::Impl::apply_staged(int point) {
+  for (const auto& [at, config] : staged)
+    if (at <= point) apply_config(config);
+  staged.erase(std::remove_if(staged.begin(), staged.end(),
+                              [point](const auto& entry) { return entry.first <= point; }),
+               staged.end());
 }
 
 // =============================================================================
@@ -587,7 +605,7 @@ void Model::Impl::update_link(int port, bool valid, uint64_t word, bool pending)
         go_down(port, LINK_DOWN, forced);
         break;
       }
-      if (link.bad_count > 0 && slot - link.bad_start >= (cfg.down_window & 0xFF))
+      if (link.bad_count > 0 && slot - link.bad_start >= link.bad_window)
         link.bad_count = 0;
 
       int event = -1;
@@ -608,7 +626,10 @@ void Model::Impl::update_link(int port, bool valid, uint64_t word, bool pending)
         count(port, event);
         link.suspect = true;
         link.good_run = 0;
-        if (link.bad_count == 0) link.bad_start = slot;
+        if (link.bad_count == 0) {
+          link.bad_start = slot;
+          link.bad_window = cfg.down_window & 0xFF;
+        }
         if (++link.bad_count >= std::max(cfg.down_thresh & 0xFF, 1)) {
           go_down(port, LINK_DOWN, false);
           break;
@@ -864,6 +885,7 @@ void Model::Impl::commit(int engine, const Requests& requests, const std::vector
     set_image(pair.in_port, pair.out_port, pair.tclass, image[entry] - 1);
     inflight[entry] = static_cast<uint16_t>(std::min(inflight[entry] + 1, kCountMax));
     if (flow_credit()) --credit[pair.out_port][pair.tclass];
+    ++commit_total[pair.out_port][pair.tclass];
 
     record.by_input[pair.in_port] = {true, pair.out_port, pair.tclass};
     record.by_output[pair.out_port] = pair.in_port;
@@ -1015,6 +1037,7 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
   if (int(rx_valid.size()) < ports || int(rx_word.size()) < ports)
     throw std::invalid_argument("lps::Model::step: one word per port expected");
   commits.clear();
+  apply_staged(Model::POINT_WORDS);
   bool pending = cfg.rtt_max != rtt_applied;
 
   // credit returns of the previous slot fall due
@@ -1046,29 +1069,42 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
 
   // matchings and operation window
   if (engines == 1) {
+    apply_staged(Model::POINT_SAMPLE_A);
     Requests requests = sample(0);
     std::vector<Pair> pairs = iterate(0, requests);
     window_start();
     window_half(kWindowOps);
+    apply_staged(Model::POINT_COMMIT_A);
     commit(0, requests, pairs);
   } else {
+    apply_staged(Model::POINT_SAMPLE_A);
     Requests requests = sample(0);
     std::vector<Pair> pairs = iterate(0, requests);
     start_sweep_audits();                       // after engine A has sampled
     add_returns();
     window_start();
     window_half(kHalfWindowOps);
+    apply_staged(Model::POINT_COMMIT_B);
     if (pending_b) commit(1, pending_b_requests, pending_b_pairs);
+    apply_staged(Model::POINT_SAMPLE_B);
     pending_b_requests = sample(1);
     pending_b_pairs = iterate(1, pending_b_requests);
     pending_b = true;
     window_half(kWindowOps);
+    apply_staged(Model::POINT_COMMIT_A);
     commit(0, requests, pairs);
     std::stable_partition(commits.begin(), commits.end(),
                           [](const Grant& grant) { return grant.engine == 0; });
   }
 
+  apply_staged(Model::POINT_COUNT);
   drive_outputs();
+
+  // classes closed to grants at the end of this slot
+  for (int out = 0; out < ports; ++out)
+    for (int tclass = 0; tclass < classes; ++tclass)
+      if (links[out].state != LINK_UP || audit[out][tclass] != AUDIT_IDLE)
+        closed[out][tclass] = {slot, commit_total[out][tclass], grant_returns[out][tclass]};
   ++slot;
 }
 
@@ -1079,6 +1115,13 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
 Model::Model(const ModelConfig& cfg) : impl_(std::make_shared<Impl>(cfg)) {}
 
 void Model::set_config(const ModelConfig& cfg) { impl_->apply_config(cfg); }
+
+void Model::set_config(const ModelConfig& cfg, int point) {
+  if (point <= POINT_WORDS)
+    impl_->apply_config(cfg);
+  else
+    impl_->staged.emplace_back(point, cfg);
+}
 
 void Model::step(const std::vector<bool>& rx_valid, const std::vector<uint64_t>& rx_word) {
   impl_->step(rx_valid, rx_word);
@@ -1103,6 +1146,120 @@ int Model::inflight(int in_port, int out_port, int tclass) const {
   return impl_->inflight.at(size_t(in_port) * kVoqs + out_port * 4 + tclass);
 }
 
+namespace {
+
+struct Hasher {
+  uint64_t value = 0xCBF29CE484222325ull;
+  void add(uint64_t item) {
+    value ^= item + 0x9E3779B97F4A7C15ull + (value << 6) + (value >> 2);
+  }
+  void add_config(const ModelConfig& cfg) {
+    add(cfg.enable);
+    add(static_cast<uint64_t>(cfg.rtt_max));
+    add(static_cast<uint64_t>(cfg.up_thresh));
+    add(static_cast<uint64_t>(cfg.down_thresh));
+    add(static_cast<uint64_t>(cfg.down_window));
+    add(static_cast<uint64_t>(cfg.credit_cap));
+  }
+  void add_grant(const GrantField& grant) {
+    add(static_cast<uint64_t>(grant.valid) << 16 | static_cast<uint64_t>(grant.out_port) << 4 |
+        static_cast<uint64_t>(grant.tclass));
+  }
+};
+
+}  // namespace
+
+uint64_t Model::fingerprint() const {
+  const Impl& m = *impl_;
+  Hasher hash;
+
+  // controls
+  hash.add_config(m.cfg);
+  hash.add(m.enable_mask);
+  hash.add(m.force_mask);
+  for (const auto& row : m.quantum)
+    for (const int value : row) hash.add(static_cast<uint64_t>(value));
+  for (const auto& [point, config] : m.staged) {
+    hash.add(static_cast<uint64_t>(point));
+    hash.add_config(config);
+    for (const bool bit : config.port_enable) hash.add(bit);
+    for (const bool bit : config.force_down) hash.add(bit);
+    for (const auto& row : config.quantum)
+      for (const int value : row) hash.add(static_cast<uint64_t>(value));
+  }
+
+  // global state and links
+  hash.add(static_cast<uint64_t>(m.slot));
+  hash.add(static_cast<uint64_t>(m.rtt_applied));
+  hash.add(static_cast<uint64_t>(m.quiet));
+  hash.add(m.irq);
+  for (const Impl::Link& link : m.links) {
+    for (const int64_t value : {int64_t(link.state), int64_t(link.hold), int64_t(link.train_count),
+                                int64_t(link.train_has_last), int64_t(link.train_last),
+                                int64_t(link.marker_request), link.marker_slot, int64_t(link.marker_seq),
+                                int64_t(link.rtt), int64_t(link.delay), int64_t(link.next_position),
+                                int64_t(link.bad_count), link.bad_start, int64_t(link.bad_window),
+                                int64_t(link.suspect),
+                                int64_t(link.good_run), int64_t(link.xoff), int64_t(link.went_down)})
+      hash.add(static_cast<uint64_t>(value));
+  }
+  for (const auto& row : m.counters)
+    for (const int value : row) hash.add(static_cast<uint64_t>(value));
+
+  // image, queues and rings
+  for (const uint16_t value : m.image) hash.add(value);
+  for (const uint16_t value : m.inflight) hash.add(value);
+  for (const auto& queue : m.queues) {
+    hash.add(queue.size());
+    for (const Impl::QueuedWord& word : queue)
+      for (const int value : {word.seq, word.status, word.res_first, word.positions, word.snap_count,
+                              word.arr_count, word.arrival[0].out_port, word.arrival[0].tclass,
+                              word.arrival[1].out_port, word.arrival[1].tclass, word.next_op, word.total_ops})
+        hash.add(static_cast<uint64_t>(value));
+  }
+  for (const auto& ring : m.ring)
+    for (const Impl::RingEntry& entry : ring) {
+      hash.add_grant(entry.grant[0]);
+      hash.add_grant(entry.grant[1]);
+    }
+
+  // matching
+  for (int engine = 0; engine < 2; ++engine) {
+    for (const int value : m.grant_ptr[engine]) hash.add(static_cast<uint64_t>(value));
+    for (const int value : m.accept_ptr[engine]) hash.add(static_cast<uint64_t>(value));
+    for (const auto& row : m.deficit[engine])
+      for (const int value : row) hash.add(static_cast<uint64_t>(value));
+    for (const Impl::MatchingRecord& record : m.history[engine]) {
+      hash.add(static_cast<uint64_t>(record.slot));
+      for (const GrantField& grant : record.by_input) hash.add_grant(grant);
+    }
+  }
+  hash.add(m.pending_b);
+  for (const Impl::Pair& pair : m.pending_b_pairs)
+    hash.add(static_cast<uint64_t>(pair.in_port) << 24 | static_cast<uint64_t>(pair.out_port) << 16 |
+             static_cast<uint64_t>(pair.tclass) << 8 | static_cast<uint64_t>(pair.first_iteration));
+  for (const uint64_t row : m.pending_b_requests.full) hash.add(row);
+  for (const auto& row : m.pending_b_requests.by_class)
+    for (const uint64_t value : row) hash.add(value);
+  for (const uint64_t value : m.pending_b_requests.weighted_eligible) hash.add(value);
+  hash.add(m.pending_b_requests.diagonal);
+
+  // credits and audits
+  for (const auto* table : {&m.credit, &m.audit, &m.fc_last, &m.returns_gathered, &m.returns_due})
+    for (const auto& row : *table)
+      for (const int value : row) hash.add(static_cast<uint64_t>(value));
+  for (const auto& row : m.audit_start)
+    for (const int64_t value : row) hash.add(static_cast<uint64_t>(value));
+  for (const auto* table : {&m.grant_returns, &m.commit_total})
+    for (const auto& row : *table)
+      for (const long value : row) hash.add(static_cast<uint64_t>(value));
+  for (const Impl::SweepAudit& found : m.sweep_audits) {
+    hash.add(static_cast<uint64_t>(found.start_slot));
+    hash.add(static_cast<uint64_t>(found.out_port) << 8 | static_cast<uint64_t>(found.tclass));
+  }
+  return hash.value;
+}
+
 int Model::link_state(int port) const { return impl_->links.at(port).state; }
 int Model::rtt(int port) const { return impl_->links.at(port).rtt; }
 int Model::delay(int port) const { return impl_->links.at(port).delay; }
@@ -1121,6 +1278,12 @@ int Model::credit_returns(int out_port, int tclass) const {
 }
 long Model::grant_returns(int out_port, int tclass) const {
   return impl_->grant_returns.at(out_port).at(tclass);
+}
+long Model::commit_total(int out_port, int tclass) const {
+  return impl_->commit_total.at(out_port).at(tclass);
+}
+Model::Closed Model::last_closed(int out_port, int tclass) const {
+  return impl_->closed.at(out_port).at(tclass);
 }
 int Model::egress_seen(int out_port, int tclass) const { return impl_->fc_last.at(out_port).at(tclass); }
 int Model::audit(int out_port, int tclass) const { return impl_->audit.at(out_port).at(tclass); }

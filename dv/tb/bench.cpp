@@ -27,7 +27,8 @@ constexpr uint64_t kPclkOffset = 1337;  // ps, keeps the two clocks apart
 constexpr int kVoqs = kPorts * kPorts * kClasses;
 constexpr long kBringUpLimit = 600;
 constexpr int kXbarBits = 7;
-constexpr int kWirePorts = 64;  // port width of every top, lps_test_top included
+constexpr int kWirePorts = 64;
+constexpr uint32_t kIrqBits = LPS_IRQ_LINK_DOWN_MASK | LPS_IRQ_FORCED_DOWN_MASK | LPS_IRQ_RTT_ERR_MASK;  // port width of every top, lps_test_top included
 // BUILD_ID holds the engine count and the port count in decimal digits
 constexpr uint32_t kBuildId = 0x4C500000u | (kEngines << 8) | ((kPorts / 10) << 4) | (kPorts % 10);
 
@@ -126,6 +127,7 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
   downs_.assign(kPorts, 0);
   downs_after_commit_.assign(kPorts, 0);
   down_slots_.assign(kPorts, {});
+  down_epochs_.assign(kPorts, {});
   lost_grant_slots_.assign(kPorts, {});
   lost_grants_.assign(kPorts, {});
   for (const TargetSpec& target : spec.targets)
@@ -143,6 +145,7 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
           case InjectSpec::kCorrupt: faults.corrupt = inject.rate; break;
           case InjectSpec::kDrop: faults.drop = inject.rate; break;
           case InjectSpec::kDuplicate: faults.duplicate = inject.rate; break;
+          case InjectSpec::kRange: faults.range = inject.rate; break;
           case InjectSpec::kStale:
             faults.stale = inject.rate;
             faults.stale_age = inject.length;
@@ -262,6 +265,7 @@ void Bench::advance() {
     if (apb_release_pending_) {
       apb_release_pending_ = false;
       apb_in_reset_ = false;
+      apb_release_rises_ = pclk_rises_;
       top_->presetn = 1;
     }
     if (prime_ && !apb_in_reset_ && pclk_rises_ >= prime_after_rises_) {
@@ -280,7 +284,8 @@ void Bench::advance() {
 
   if (context_.gotError() && !assert_reported_) {
     assert_reported_ = true;
-    fail("assert", "RTL assertion failed at " + std::to_string(now_) + " ps");
+    fail("assert", "RTL assertion failed at " + std::to_string(now_) + " ps, slot " + std::to_string(dut_slot_) +
+                       " phase " + std::to_string(phase_) + " (traffic slot " + std::to_string(traffic_slot()) + ")");
   }
 }
 
@@ -321,13 +326,32 @@ void Bench::reset_both() {
   while (core_in_reset_) advance();
 }
 
-void Bench::reset_core() {
+// The access is on the pins, and the reset follows one clk cycle into its
+// access phase, while the access waits for the core through the synchronizers.
+void Bench::start_waiting_access(const ResetSpec& reset) {
+  apb_.start(reset.write, reset.address, reset.data);
+  while (!(top_->psel && top_->penable) && !stop_) advance();
+  run_cycles(1);
+}
+
+void Bench::reset_core(const ResetSpec& reset) {
+  if (reset.during) start_waiting_access(reset);
   top_->rst_n = 0;
   top_->eval();
   core_in_reset_ = true;
   had_core_reset_ = true;
   ++epoch_;
   model_.reset();
+  if (reset.during) {
+    while (!apb_.result().done && !stop_) advance();
+    const ApbResult& result = apb_.result();
+    const std::string access = std::string(reset.write ? "write " : "read ") + hex32(reset.address);
+    if (result.timeout || !result.error)
+      fail("reset", access + " waiting for the core at the core reset " +
+                        (result.timeout ? "timed out" : "completed without pslverr"));
+    else
+      figure("access cut by the core reset", access + " answered pslverr");
+  }
   run_cycles(40 + static_cast<long>(rng_() % 8));
   prime_access(kRtt << LPS_CTRL_R_SHIFT, -1, "core reset");
   release_pending_ = true;
@@ -358,7 +382,21 @@ void Bench::finish_primed_access() {
     figure("first access after " + prime_name_, "completed, CTRL " + hex32(result.rdata));
 }
 
-void Bench::reset_apb() {
+void Bench::reset_apb(const ResetSpec& reset) {
+  // A control write cut short is carried out or dropped, so both are runs.
+  lps::ModelConfig cfg = model_cfg_;
+  const bool control = reset.during && reset.write && model_register(reset.address, reset.data, cfg) && model_;
+  if (control) {
+    deferred_ = Deferred{};
+    deferred_.active = true;
+    deferred_.first = dut_slot_;
+    deferred_.resolve_at = std::numeric_limits<long>::max();
+    deferred_.cfg = cfg;
+    deferred_.address = reset.address;
+    deferred_.may_drop = true;
+  }
+  if (reset.during) start_waiting_access(reset);
+
   top_->presetn = 0;
   top_->eval();
   apb_in_reset_ = true;
@@ -369,6 +407,15 @@ void Bench::reset_apb() {
   prime_access(ctrl, 0, "APB reset");
   apb_release_pending_ = true;
   finish_primed_access();
+
+  if (control) {
+    deferred_.apply = true;
+    deferred_.last = dut_slot_ + 1;
+    deferred_.resolve_at = dut_slot_ + 3;
+    while (deferred_.active && !stop_) advance();
+    const long until = bench_slot_ + kLatency + rtt_applied_ + 4;
+    while (!live_.empty() && bench_slot_ < until && !stop_) advance();
+  }
 }
 
 void Bench::release_core() {
@@ -392,6 +439,12 @@ void Bench::release_core() {
   initial_cfg_ = model_cfg_;
   rtt_applied_ = kRtt;
   changes_.clear();
+  clears_.clear();
+  counter_slack_.assign(kPorts, {});
+  irq_enable_ = 0;
+  irq_free_ = 0;
+  irq_levels_.clear();
+  irq_quiet_until_ = -1;
   history_valid_.clear();
   history_word_.clear();
   deferred_ = Deferred{};
@@ -411,8 +464,8 @@ void Bench::release_core() {
 // Registers
 // =============================================================================
 
-ApbResult Bench::transfer(bool write, uint32_t address, uint32_t data) {
-  apb_.start(write, address, data);
+ApbResult Bench::transfer(bool write, uint32_t address, uint32_t data, uint32_t strobe) {
+  apb_.start(write, address, data, strobe);
   do advance();
   while (!apb_.result().done);
   return apb_.result();
@@ -456,6 +509,7 @@ void Bench::configure() {
 
   for (const auto& [address, data] : writes) {
     reg_write(address, data);
+    if (address == LPS_IRQ_ENABLE) irq_enable_ = data & kIrqBits;
     if (model_register(address, data, model_cfg_) && model_) {
       model_->set_config(model_cfg_);
       changes_.push_back({dut_slot_ + 1, model_cfg_});
@@ -464,7 +518,31 @@ void Bench::configure() {
 }
 
 // A CTRL write with R outside 1 to 64 leaves the whole register unchanged.
-bool Bench::model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg) const {
+// Byte lanes whose strobe is low keep the value of the register.
+bool Bench::model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg, uint32_t strobe) const {
+  uint32_t lanes = 0;
+  for (int k = 0; k < 4; ++k)
+    if ((strobe >> k) & 1) lanes |= 0xFFu << (8 * k);
+  const auto merge = [lanes, data](uint32_t current) { return (current & ~lanes) | (data & lanes); };
+  const uint32_t port_offset = (address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
+  const uint32_t port_index = (address - LPS_PORT_BASE) / LPS_PORT_STRIDE;
+  if (address == LPS_CTRL)
+    data = merge((cfg.enable ? LPS_CTRL_ENABLE_MASK : 0) | static_cast<uint32_t>(cfg.rtt_max) << LPS_CTRL_R_SHIFT);
+  else if (address == LPS_LINK_CFG)
+    data = merge(static_cast<uint32_t>(cfg.up_thresh) << LPS_LINK_CFG_UP_SHIFT |
+                 static_cast<uint32_t>(cfg.down_thresh) << LPS_LINK_CFG_DOWN_SHIFT |
+                 static_cast<uint32_t>(cfg.down_window) << LPS_LINK_CFG_WINDOW_SHIFT);
+  else if (address == LPS_CREDIT_CFG)
+    data = merge(static_cast<uint32_t>(cfg.credit_cap) << LPS_CREDIT_CFG_CAP_SHIFT);
+  else if (address >= LPS_PORT_BASE && port_index < static_cast<uint32_t>(kPorts) && port_offset == LPS_PORT_CTRL)
+    data = merge((cfg.port_enable[port_index] ? LPS_PORT_CTRL_ENABLE_MASK : 0) |
+                 (cfg.force_down[port_index] ? LPS_PORT_CTRL_FORCE_DOWN_MASK : 0));
+  else if (address >= LPS_PORT_BASE && port_index < static_cast<uint32_t>(kPorts) && port_offset == LPS_QUANTUM) {
+    std::array<int, kClasses> quantum{};
+    for (int c = 1; c < kClasses; ++c) quantum[c] = cfg.quantum[port_index][c];
+    data = merge(quantum_field(quantum));
+  }
+
   if (address == LPS_CTRL) {
     const int rtt = static_cast<int>(lps_field_get(data, LPS_CTRL_R_MASK, LPS_CTRL_R_SHIFT));
     if (rtt < 1 || rtt > kRtt) return false;
@@ -587,6 +665,7 @@ void Bench::slot_work() {
   }
   if (!core_in_reset_) {
     if (spec_.check("compare")) compare_outputs();
+    if (spec_.check("irq")) check_irq();
     observe_grants();
     if (deferred_.active && dut_slot_ >= deferred_.resolve_at) resolve_control();
   }
@@ -701,12 +780,15 @@ void Bench::settle_lost_grants() {
     std::vector<LostGrants>& pending = lost_grants_[p];
     for (size_t k = 0; k < pending.size();) {
       const LostGrants& lost = pending[k];
+      // slot numbers restart at a core reset, so only downs of its epoch count
       long down = -1;
-      for (const long slot : down_slots_[p])
-        if (slot >= lost.departed && slot < lost.departed + rtt) {
+      for (size_t k = 0; k < down_slots_[p].size(); ++k) {
+        const long slot = down_slots_[p][k];
+        if (down_epochs_[p][k] == lost.epoch && slot >= lost.departed && slot < lost.departed + rtt) {
           down = slot;
           break;
         }
+      }
 
       bool settled = lost.epoch != epoch_ || (down < 0 && dut_slot_ >= lost.departed + rtt);
       if (!settled && down >= 0 && dut_slot_ >= down + kSweepSlots) {
@@ -1005,10 +1087,10 @@ void Bench::run_traffic() {
       case_access(*event.access);
     } else if (event.reset->domain == ResetSpec::kApb) {
       figure("APB reset at traffic slot", std::to_string(traffic_slot()));
-      reset_apb();
+      reset_apb(*event.reset);
     } else {
       figure("core reset at traffic slot", std::to_string(traffic_slot()));
-      reset_core();
+      reset_core(*event.reset);
       configure();
       if (wait_links_up(kBringUpLimit)) figure("links up again at slot", std::to_string(all_up_slot_));
     }
@@ -1022,20 +1104,44 @@ void Bench::case_access(const AccessSpec& access) {
         << traffic_slot() << " (slot " << dut_slot_ << ")";
 
   lps::ModelConfig cfg = model_cfg_;
-  const bool control = access.write && model_register(access.address, access.data, cfg) && model_;
+  const bool control = access.write && model_register(access.address, access.data, cfg, access.strobe) && model_;
   if (control) {
     deferred_ = Deferred{};
     deferred_.active = true;
     deferred_.first = dut_slot_;
     deferred_.resolve_at = std::numeric_limits<long>::max();
     deferred_.cfg = cfg;
+    deferred_.address = access.address;
   }
 
-  const ApbResult result = transfer(access.write, access.address, access.data);
+  // status registers written through the APB port
+  const bool irq_register = access.write && (access.address == LPS_IRQ_ENABLE || access.address == LPS_IRQ_STATUS);
+  const std::array<long, 3> irq_before = irq_events();
+  int counter_before = 0;
+  const uint32_t offset = (access.address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
+  const uint32_t port = (access.address - LPS_PORT_BASE) / LPS_PORT_STRIDE;
+  const bool counter = access.write && access.address >= LPS_PORT_BASE && port < static_cast<uint32_t>(kPorts) &&
+                       offset >= LPS_CNT_CRC && offset < LPS_CNT_CRC + 4u * lps::EVENT_COUNT;
+  if (counter && model_)
+    counter_before = model_->counter(static_cast<int>(port), static_cast<lps::Event>((offset - LPS_CNT_CRC) / 4));
+  if (irq_register) irq_quiet_until_ = std::numeric_limits<long>::max();
+
+  const long start_slot = dut_slot_;
+  const ApbResult result = transfer(access.write, access.address, access.data, access.strobe);
+  if ((irq_register || counter) && !result.error && !result.timeout) clear_status(access, irq_before, counter_before);
+  if (irq_register) irq_quiet_until_ = dut_slot_ + 1;
   if (result.timeout) fail("register", where.str() + " timed out");
   if (!result.timeout && result.error != access.error)
     fail("register", where.str() + (access.error ? " completed without pslverr" : " got pslverr"));
-  if (!access.write && !result.error && (result.rdata & access.mask) != (access.data & access.mask))
+  // SLOT is compared with the slots that the read spans
+  if (!access.write && access.address == LPS_SLOT && !result.error) {
+    const long seen = result.rdata & 0xFFFF;
+    bool within = false;
+    for (long slot = start_slot - 1; slot <= dut_slot_ && !within; ++slot) within = (slot & 0xFFFF) == seen;
+    if (!within)
+      fail("register", where.str() + " returned slot " + std::to_string(seen) + ", the read spans slots " +
+                           std::to_string(start_slot) + " to " + std::to_string(dut_slot_));
+  } else if (!access.write && !result.error && (result.rdata & access.mask) != (access.data & access.mask))
     fail("register", where.str() + " returned " + hex32(result.rdata) + " expected " + hex32(access.data) +
                          " under mask " + hex32(access.mask));
   figure(where.str(), (result.error ? "pslverr" : "done") +
@@ -1065,10 +1171,14 @@ std::unique_ptr<lps::Model> Bench::replay(const std::vector<ControlChange>& chan
                                           std::vector<SlotRecord>* outputs, bool fill_images) {
   auto model = std::make_unique<lps::Model>(initial_cfg_);
   size_t next = 0;
+  size_t next_clear = 0;
   for (size_t k = 0; k < history_valid_.size(); ++k) {
     const long slot = static_cast<long>(k);
-    while (next < changes.size() && changes[next].slot <= slot) model->set_config(changes[next++].cfg);
+    for (; next < changes.size() && changes[next].slot <= slot; ++next)
+      model->set_config(changes[next].cfg, changes[next].point);
     model->step(history_valid_[k], history_word_[k]);
+    for (; next_clear < clears_.size() && clears_[next_clear].slot <= slot; ++next_clear)
+      apply_clear(*model, clears_[next_clear]);
     if (slot < from) continue;
 
     if (outputs) outputs->push_back(model_record(*model));
@@ -1082,7 +1192,7 @@ std::unique_ptr<lps::Model> Bench::replay(const std::vector<ControlChange>& chan
         ++image[voq_index(grant.in_port, grant.out_port, grant.tclass)];
     }
   }
-  while (next < changes.size()) model->set_config(changes[next++].cfg);
+  for (; next < changes.size(); ++next) model->set_config(changes[next].cfg, changes[next].point);
   return model;
 }
 
@@ -1113,11 +1223,13 @@ std::string Bench::record_difference(const SlotRecord& expected, const SlotRecor
 
 void Bench::resolve_control() {
   deferred_.active = false;
-  std::vector<long> slots;
+  // slots of effect, each at every point of the step that reads the register
+  std::vector<std::pair<long, int>> slots;
+  const std::vector<int> points = effect_points(deferred_.address);
   if (deferred_.apply)
-    for (long slot = deferred_.last; slot >= deferred_.first; --slot) slots.push_back(slot);
-  else
-    slots.push_back(-1);
+    for (long slot = deferred_.last; slot >= deferred_.first; --slot)
+      for (const int point : points) slots.emplace_back(slot, point);
+  if (!deferred_.apply || deferred_.may_drop) slots.emplace_back(-1, 0);
 
   // consistent runs as bases
   std::vector<std::vector<ControlChange>> bases{changes_};
@@ -1128,13 +1240,16 @@ void Bench::resolve_control() {
   std::string first_difference;
   try {
     for (size_t run = 0; run < bases.size() * slots.size() && matching.size() < kLiveRuns; ++run) {
-      const long slot = slots[run % slots.size()];
+      const auto [slot, point] = slots[run % slots.size()];
       Candidate candidate;
       candidate.slot = slot;
+      candidate.point = point;
       candidate.changes = bases[run / slots.size()];
-      if (slot >= 0) candidate.changes.push_back({slot, deferred_.cfg});
+      if (slot >= 0) candidate.changes.push_back({slot, deferred_.cfg, point});
       std::stable_sort(candidate.changes.begin(), candidate.changes.end(),
-                       [](const ControlChange& a, const ControlChange& b) { return a.slot < b.slot; });
+                       [](const ControlChange& a, const ControlChange& b) {
+                         return a.slot != b.slot ? a.slot < b.slot : a.point < b.point;
+                       });
       std::vector<SlotRecord> outputs;
       candidate.model = replay(candidate.changes, deferred_.first, &outputs, false);
       candidate.expected = outputs.empty() ? SlotRecord{} : outputs.back();
@@ -1143,6 +1258,12 @@ void Bench::resolve_control() {
         difference = k < outputs.size() ? record_difference(outputs[k], deferred_.seen[k],
                                                             deferred_.first + 1 + static_cast<long>(k))
                                         : "no model output";
+      // A run whose state equals one already kept adds nothing.
+      const uint64_t fingerprint = candidate.model ? candidate.model->fingerprint() : 0;
+      const bool repeated = std::any_of(matching.begin(), matching.end(), [&](const Candidate& kept) {
+        return kept.model->fingerprint() == fingerprint;
+      });
+      if (difference.empty() && repeated) continue;
       if (difference.empty()) {
         matching.push_back(std::move(candidate));
       } else if (!fallback.model) {
@@ -1150,6 +1271,8 @@ void Bench::resolve_control() {
         first_difference = difference;
       }
     }
+    if (matching.size() >= kLiveRuns)
+      figure("model runs", "limit of " + std::to_string(kLiveRuns) + " reached, later runs not tried");
     if (matching.empty()) {
       ++mismatches_;
       fail("compare", first_difference + " (no slot of effect of the write matches)");
@@ -1163,7 +1286,9 @@ void Bench::resolve_control() {
   }
 
   adopted_slot_ = matching.front().slot;
+  adopted_point_ = matching.front().point;
   changes_ = matching.front().changes;
+  if (!changes_.empty()) model_cfg_ = changes_.back().cfg;
   model_ = std::move(matching.front().model);
   live_.clear();
   for (size_t k = 1; k < matching.size(); ++k) live_.push_back(std::move(matching[k]));
@@ -1173,8 +1298,31 @@ void Bench::resolve_control() {
     if (image_ring_[check.matching % kRing][check.voq] == 0) fail("image", check.where + " exceeds the image count");
   deferred_.image_checks.clear();
   deferred_.seen.clear();
-  if (live_.empty() && adopted_slot_ >= 0)
-    figure("control write took effect", "before the step of slot " + std::to_string(adopted_slot_));
+  if (live_.empty() && (adopted_slot_ >= 0 || deferred_.may_drop))
+    figure("control write took effect", effect_text());
+}
+
+// Points of a step that tell apart a write of this register. In IQ64 every
+// reader follows the words of the slot, so the step boundary is enough. In
+// CIOQ2 engine B samples and commits between the reads of engine A.
+std::vector<int> Bench::effect_points(uint32_t address) const {
+  using M = lps::Model;
+  if (kEngines == 1) return {M::POINT_WORDS};
+  const uint32_t offset = (address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
+  const bool port_register = address >= LPS_PORT_BASE;
+  if (address == LPS_CTRL || (port_register && offset == LPS_PORT_CTRL))
+    return {M::POINT_SAMPLE_B, M::POINT_SAMPLE_A, M::POINT_WORDS};
+  if (port_register && offset == LPS_QUANTUM) return {M::POINT_SAMPLE_B, M::POINT_WORDS};
+  if (address == LPS_CREDIT_CFG) return {M::POINT_SAMPLE_A, M::POINT_WORDS};
+  return {M::POINT_WORDS};
+}
+
+std::string Bench::effect_text() const {
+  static const char* const kPoints[] = {"before the words", "before engine A samples",
+                                        "before engine B commits", "before engine B samples",
+                                        "before engine A commits"};
+  if (adopted_slot_ < 0) return std::string("never, the write was dropped");
+  return "in the step of slot " + std::to_string(adopted_slot_) + ", " + kPoints[adopted_point_];
 }
 
 // Returns false when no run matches, so that the slot is reported as usual.
@@ -1190,13 +1338,15 @@ bool Bench::compare_live() {
   if (!adopted_difference.empty()) {
     if (live_.empty()) return false;
     adopted_slot_ = live_.front().slot;
+    adopted_point_ = live_.front().point;
     changes_ = live_.front().changes;
+    if (!changes_.empty()) model_cfg_ = changes_.back().cfg;
     model_ = std::move(live_.front().model);
     live_.erase(live_.begin());
     replay(changes_, std::max(0L, dut_slot_ - kRing + 1), nullptr, true);
   }
   if (live_.empty())
-    figure("control write took effect", "before the step of slot " + std::to_string(adopted_slot_));
+    figure("control write took effect", effect_text());
   return true;
 }
 
@@ -1230,6 +1380,105 @@ Bench::SlotRecord Bench::model_record(const lps::Model& model) const {
       record.xbar[e][o] = {entry.valid, entry.in_port};
     }
   return record;
+}
+
+// =============================================================================
+// Status written through the registers
+// =============================================================================
+
+void Bench::apply_clear(lps::Model& model, const ModelClear& clear) const {
+  if (clear.irq_bits) model.clear_irq(clear.irq_bits);
+  if (clear.port >= 0) model.clear_counter(clear.port, static_cast<lps::Event>(clear.event));
+}
+
+// events behind the IRQ_STATUS bits, summed over the ports
+std::array<long, 3> Bench::irq_events() const {
+  std::array<long, 3> events{};
+  if (!model_) return events;
+  for (int p = 0; p < kPorts; ++p) {
+    events[0] += model_->counter(p, lps::EVENT_LINK_DOWN);
+    events[1] += model_->counter(p, lps::EVENT_FORCED_DOWN);
+    events[2] += model_->counter(p, lps::EVENT_RTT_ERR);
+  }
+  return events;
+}
+
+// A clear lands somewhere in the access, so an event counted during the
+// access may be kept by the block. Such an IRQ_STATUS bit is left free until
+// the next clear, and such counter increments are allowed above the model.
+void Bench::clear_status(const AccessSpec& access, const std::array<long, 3>& irq_events_before,
+                         int counter_before) {
+  if (!model_) return;
+  ModelClear clear{dut_slot_, 0, -1, 0};
+  const bool low_lane = access.strobe & 1;
+  if (access.address == LPS_IRQ_ENABLE) {
+    if (low_lane) irq_enable_ = access.data & kIrqBits;
+    return;
+  }
+  if (access.address == LPS_IRQ_STATUS) {
+    clear.irq_bits = low_lane ? access.data & kIrqBits : 0;
+    const std::array<long, 3> after = irq_events();
+    for (int k = 0; k < 3; ++k) {
+      const uint32_t bit = 1u << k;
+      if (!(clear.irq_bits & bit)) continue;
+      if (after[k] != irq_events_before[k])
+        irq_free_ |= bit;
+      else
+        irq_free_ &= ~bit;
+    }
+  } else {
+    const uint32_t offset = (access.address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
+    clear.port = static_cast<int>((access.address - LPS_PORT_BASE) / LPS_PORT_STRIDE);
+    clear.event = static_cast<int>((offset - LPS_CNT_CRC) / 4);
+    counter_slack_[clear.port][clear.event] =
+        model_->counter(clear.port, static_cast<lps::Event>(clear.event)) - counter_before;
+  }
+  apply_clear(*model_, clear);
+  for (Candidate& candidate : live_) apply_clear(*candidate.model, clear);
+  clears_.push_back(clear);
+}
+
+// The pin is driven in the pclk domain through a two-stage synchronizer. It
+// follows the core within three pclk cycles, so the levels of the last
+// kIrqLag slots are accepted. It is low while presetn is low and shows the
+// core again from the second pclk edge after the release.
+void Bench::check_irq() {
+  // A slot that is not compared accepts either level, so that the lag of
+  // the pin still covers an event of its last slots.
+  const bool seen = top_->irq;
+  const auto skip = [this]() {
+    irq_levels_.push_front({false, true});
+    if (irq_levels_.size() > kIrqLag) irq_levels_.pop_back();
+  };
+  if (apb_in_reset_) {
+    if (seen) fail("irq", "slot " + std::to_string(dut_slot_) + " irq high while presetn is low");
+    skip();
+    return;
+  }
+  if (pclk_rises_ < apb_release_rises_ + 2 || !model_ || deferred_.active || dut_slot_ <= irq_quiet_until_) {
+    skip();
+    return;
+  }
+  // Runs not yet told apart each give a level, and any of them may be right.
+  bool must = (model_->irq_status() & irq_enable_ & ~irq_free_) != 0;
+  bool may = ((model_->irq_status() | irq_free_) & irq_enable_) != 0;
+  for (const Candidate& candidate : live_) {
+    must &= (candidate.model->irq_status() & irq_enable_ & ~irq_free_) != 0;
+    may |= ((candidate.model->irq_status() | irq_free_) & irq_enable_) != 0;
+  }
+  irq_levels_.push_front({must, may});
+  if (irq_levels_.size() > kIrqLag) irq_levels_.pop_back();
+  const bool right = std::any_of(irq_levels_.begin(), irq_levels_.end(), [seen](const IrqLevel& level) {
+    return seen ? level.may : !level.must;
+  });
+  ++irq_compared_;
+  if (seen) ++irq_high_;
+  if (!right) {
+    std::ostringstream text;
+    text << "slot " << dut_slot_ << " irq " << seen << ", model IRQ_STATUS " << hex32(model_->irq_status())
+         << " IRQ_ENABLE " << hex32(irq_enable_);
+    fail("irq", text.str());
+  }
 }
 
 // =============================================================================
@@ -1267,6 +1516,7 @@ void Bench::track_commits() {
     if (was_up_[p] && !up) {
       ++downs_[p];
       down_slots_[p].push_back(dut_slot_);
+      down_epochs_[p].push_back(epoch_);
       if (last_commit_[p] == dut_slot_ - 1) ++downs_after_commit_[p];
     }
     was_up_[p] = up;
@@ -1427,16 +1677,53 @@ void Bench::check_status_registers() {
 // A read spans several slots, so the model value at its start or its end is
 // accepted.
 void Bench::check_ports() {
+  // suspect, XOFF and the audits of the port's output classes
+  const auto flags_of = [](const lps::Model& model, int p) {
+    uint32_t value = (model.suspect(p) ? LPS_PORT_STATUS_SUSPECT_MASK : 0) |
+                     (model.xoff(p) ? LPS_PORT_STATUS_XOFF_MASK : 0);
+    for (int c = 0; c < kClasses; ++c)
+      if (model.audit(p, c) != 0) value |= 1u << (LPS_PORT_STATUS_AUDIT_SHIFT + c);
+    return value;
+  };
+
+  // Runs not yet told apart by the outputs may differ in their link events.
+  struct Seen { uint32_t flags; int state; };
+  const auto views = [&](int p) {
+    std::vector<Seen> list{{flags_of(*model_, p), model_->link_state(p)}};
+    for (const Candidate& candidate : live_)
+      list.push_back({flags_of(*candidate.model, p), candidate.model->link_state(p)});
+    return list;
+  };
+  const auto flags = [&](int p) { return flags_of(*model_, p); };
+  constexpr uint32_t kFlagMask = LPS_PORT_STATUS_SUSPECT_MASK | LPS_PORT_STATUS_XOFF_MASK | LPS_PORT_STATUS_AUDIT_MASK;
+
   int wrong = 0;
   for (int p = 0; p < kPorts && !stop_ && model_; ++p) {
     const int state_before = model_->link_state(p);
+    const uint32_t flags_before = flags(p);
+    std::vector<Seen> accepted = views(p);
     const uint32_t status = reg_read(LPS_PORT_REG(p, LPS_PORT_STATUS));
     if (!model_) break;
     const int state_after = model_->link_state(p);
+    const uint32_t flags_after = flags(p);
+    for (const Seen& view : views(p)) accepted.push_back(view);
+    const uint32_t flags_seen = status & kFlagMask;
+    const int state_seen = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_STATE_MASK, LPS_PORT_STATUS_STATE_SHIFT));
+    const bool flags_known = std::any_of(accepted.begin(), accepted.end(),
+                                         [&](const Seen& view) { return view.flags == flags_seen; });
+    const bool state_known = std::any_of(accepted.begin(), accepted.end(),
+                                         [&](const Seen& view) { return view.state == state_seen; });
+    if (!flags_known) {
+      std::ostringstream text;
+      text << "port " << p << " PORT_STATUS flags " << hex32(flags_seen) << ", model " << hex32(flags_before)
+           << " then " << hex32(flags_after) << " (suspect bit 3, XOFF bit 4, audits 11:8)";
+      fail("ports", text.str());
+      ++wrong;
+    }
     const int state = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_STATE_MASK, LPS_PORT_STATUS_STATE_SHIFT));
     const int rtt = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_RTT_MASK, LPS_PORT_STATUS_RTT_SHIFT));
     const int delay = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_DELAY_MASK, LPS_PORT_STATUS_DELAY_SHIFT));
-    bool right = state == state_before || state == state_after;
+    bool right = state_known;
     if (state == LPS_LINK_UP && state_after == LPS_LINK_UP)
       right &= rtt == model_->rtt(p) && delay == model_->delay(p);
     if (!right) {
@@ -1458,10 +1745,22 @@ void Bench::check_counters() {
   for (int p = 0; p < kPorts && !stop_ && model_; ++p)
     for (int event = 0; event < lps::EVENT_COUNT && model_; ++event) {
       const auto kind = static_cast<lps::Event>(event);
-      const int before = model_->counter(p, kind);
+      // Runs not yet told apart by the outputs may differ in their events,
+      // so the lowest count before and the highest after bound the read.
+      const auto lowest = [&] {
+        int count = model_->counter(p, kind);
+        for (const Candidate& candidate : live_) count = std::min(count, candidate.model->counter(p, kind));
+        return count;
+      };
+      const auto highest = [&] {
+        int count = model_->counter(p, kind);
+        for (const Candidate& candidate : live_) count = std::max(count, candidate.model->counter(p, kind));
+        return count;
+      };
+      const int before = lowest();
       const uint32_t value = reg_read(LPS_PORT_REG(p, LPS_CNT_CRC + 4u * static_cast<uint32_t>(event)));
       if (!model_) break;
-      const int after = model_->counter(p, kind);
+      const int after = highest() + counter_slack_[p][event];
       totals[event] += value;
       if (static_cast<int>(value) < before || static_cast<int>(value) > after) {
         ++wrong;
@@ -1473,6 +1772,36 @@ void Bench::check_counters() {
   for (int event = 0; event < lps::EVENT_COUNT; ++event)
     if (totals[event] != 0) text << kNames[event] << ' ' << totals[event] << ' ';
   figure("event counters", wrong == 0 ? text.str() + "as the model" : std::to_string(wrong) + " wrong");
+}
+
+// After the drain every credit is at rest, so CREDIT of each output must
+// hold the model's count of every class, read before or after the access.
+void Bench::check_credit_registers() {
+  if (kEngines != 2) {
+    fail("credits", "CREDIT holds credits in CIOQ2 only");
+    return;
+  }
+  // The last freed counts reach the block up to one round trip and one class
+  // rotation after the egress buffers empty.
+  run_slots(kRtt + kLatency + 2 * kClasses);
+
+  int wrong = 0;
+  for (int o = 0; o < kPorts && !stop_ && model_; ++o) {
+    std::array<int, kClasses> before{};
+    for (int c = 0; c < kClasses; ++c) before[c] = model_->credit(o, c);
+    const uint32_t value = reg_read(LPS_PORT_REG(o, LPS_CREDIT));
+    if (!model_) break;
+    for (int c = 0; c < kClasses; ++c) {
+      const int seen = static_cast<int>((value >> (8 * c)) & 0xFF);
+      const int after = model_->credit(o, c);
+      if (seen == before[c] || seen == after) continue;
+      ++wrong;
+      fail("credits", "output " + std::to_string(o) + " class " + std::to_string(c) + " CREDIT " +
+                          std::to_string(seen) + ", model " + std::to_string(before[c]) + " then " +
+                          std::to_string(after));
+    }
+  }
+  figure("credits at the end", wrong == 0 ? "as the model" : std::to_string(wrong) + " classes wrong");
 }
 
 double Bench::carried_ratio() const {
@@ -1509,7 +1838,31 @@ void Bench::finish_checks() {
   }
 
   if (spec_.check("cells")) {
-    if (!drained()) fail("cells", "not drained after " + std::to_string(spec_.drain) + " slots");
+    if (!drained()) {
+      fail("cells", "not drained after " + std::to_string(spec_.drain) + " slots");
+      for (int p = 0; p < kPorts; ++p)
+        if (cards_[p].queued() != 0 || egress_[p].occupancy() != 0)
+          figure("port " + std::to_string(p) + " left",
+                 std::to_string(cards_[p].queued()) + " cells at the card, " +
+                     std::to_string(egress_[p].occupancy()) + " at the egress, link state " +
+                     (model_ ? std::to_string(model_->link_state(p)) : std::string("unknown")));
+      for (int p = 0; p < kPorts && model_; ++p)
+        for (int o = 0; o < kPorts; ++o)
+          for (int c = 0; c < kClasses; ++c) {
+            const int cells = cards_[p].voq_size(o, c);
+            if (cells == 0) continue;
+            std::ostringstream text;
+            text << cells << " cells at the card, model I " << model_->image(p, o, c) << " N "
+                 << model_->inflight(p, o, c) << ", XOFF " << model_->xoff(o) << ", card pre-queue "
+                 << cards_[p].pending();
+            if (kEngines == 2)
+              text << ", credit " << model_->credit(o, c) << " audit " << model_->audit(o, c) << " returns "
+                   << model_->credit_returns(o, c) << " freed " << egress_[o].freed(c) << " reported "
+                   << model_->egress_seen(o, c);
+            figure("VOQ (" + std::to_string(p) + "," + std::to_string(o) + ") class " + std::to_string(c),
+                   text.str());
+          }
+    }
     if (lost != 0) fail("cells", std::to_string(lost) + " cells lost");
     if (!faults && !had_core_reset_ && crossbar_.null_cells() != 0)
       fail("cells", std::to_string(crossbar_.null_cells()) + " null cells without link faults");
@@ -1519,6 +1872,10 @@ void Bench::finish_checks() {
   if (spec_.check("xbar") && !faults && !had_core_reset_ && !downs && crossbar_.unused_configs() != 0)
     fail("xbar", std::to_string(crossbar_.unused_configs()) + " configurations without a cell");
   if (spec_.check("image") && !model_) fail("image", "no reference image to check against");
+  if (spec_.check("irq")) {
+    figure("irq pin", std::to_string(irq_high_) + " of " + std::to_string(irq_compared_) + " compared slots high");
+    if (irq_compared_ == 0) fail("irq", "the irq pin was never compared");
+  }
 
   if (spec_.check("imgport")) {
     std::ostringstream text;
@@ -1735,6 +2092,9 @@ bool Bench::run() {
 
   if (spec_.check("ports") && !stop_) check_ports();
   if (spec_.check("counters") && !stop_) check_counters();
+  // Every CIOQ2 case that drains ends with the credits compared.
+  const bool credits = spec_.check("credits") || (kEngines == 2 && spec_.drain > 0);
+  if (credits && !stop_) check_credit_registers();
   finish_checks();
   report_targets();
   const bool pass = errors_ == 0;
