@@ -289,7 +289,7 @@ LINK_TRAIN     Count consecutive good words. A good word here has a valid
                bit, a good CRC, no range error and a ``seq`` one above the
                previous good word (any ``seq`` for the first). When the count
                reaches the up threshold, request a marker and go to
-               LINK_MARKER.
+               LINK_MARKER. An up threshold of 0 acts as 1.
 LINK_MARKER    The grant word of the next slot carries the marker. Wait for a
                word with a good CRC, ``marker_echo`` set and ``seq`` equal to
                the marker's sequence number. Other words are ignored. If no
@@ -353,9 +353,11 @@ of the current bring-up are ignored.
 In LINK_UP the link goes down when the number of bad words reaches the down
 threshold within the down window. The bad-word count starts at the first bad
 word and is cleared *W* slots later, where *W* is the down window. A down
-threshold of 0 acts as 1. A count that is running when the down window is
-written is cleared *W* slots after its first bad word, with the *W* in effect
-at that word. The new *W* applies to counts that start after the write.
+threshold of 0 acts as 1. A down window of 0 clears the count before every
+word, so the link goes down only when the down threshold is 0 or 1. A count
+that is running when the down window is written is cleared *W* slots after
+its first bad word, with the *W* in effect at that word. The new *W* applies
+to counts that start after the write.
 
 The link is also forced down, whatever the thresholds, when the oldest
 unresolved ring position reaches an age of 120 slots (section 7.3), and when
@@ -808,8 +810,11 @@ Link down and commit on one input       The commit of the matching validated
                                         bank clear
 APB read of a counter against an        The read returns the value before or
 increment                               after the increment (order free)
-APB write of a control against          The slot in which the control takes
-matching                                effect is free
+APB write of a control against          The cycle in which the control takes
+matching                                effect is free. In CIOQ2 it can take
+                                        effect between the sampling of
+                                        m\ :sup:`A`\ :sub:`s` and that of
+                                        m\ :sup:`B`\ :sub:`s`
 Image read port against bank traffic    The read uses a spare bank cycle and
                                         returns the count after some complete
                                         operation (order free)
