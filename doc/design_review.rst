@@ -211,9 +211,10 @@ The cases found after the first landing are listed in the following table.
      - Returns are gathered per slot through registered counts and added in one
        step in phase 5 of the next slot. Only the consume stays in the commit cycle
        (sections 9.2, 10.2).
-     - Cases ``*_c8`` with the conservation check. A generic Yosys synthesis of
-       the new lps_credit gives 256,134 cells and 30 levels. The unit has not been
-       timed on ASAP7.
+     - Cases ``*_c8`` with the conservation check. ``make synth-credit_cioq2``
+       times the CIOQ2 lps_credit alone on ASAP7 at 337,644 cells with 453 ps
+       of setup slack at the slow corner before placement, with 625 ps of
+       input delay on its ports.
    * - 17
      - An audit ended on a word whose egress count had risen since the
        baseline. The capacity written at the end already counted those cells and
@@ -263,6 +264,32 @@ The cases found after the first landing are listed in the following table.
        released (section 12).
      - Case ``apb_reset_p8`` and the register unit test at three clock
        ratios.
+   * - 29
+     - In CIOQ2 the last pick of an operation window falls in phase 0, so its
+       resolution reaches lps_credit in phase 2, the cycle in which the engine
+       B cancels are replayed. The replay overwrote the returns of every input,
+       so a missed resolution served by the sixth window operation lost its
+       credit for good.
+     - High
+     - The replay replaces the returns of inputs that carry a cancel only.
+       Such an input is down with an empty queue and has no resolution. An
+       assertion checks that no input has both in one cycle.
+     - Cases ``hunt_catchup_missed_c8``, ``hunt_catchup_long_c8`` and
+       ``hunt_catchup_credit_c8``, with the CREDIT register of every output
+       compared with the model at the end of every cioq8 case.
+   * - 30
+     - LINK_CFG written while a bad-word count runs could clear the count at
+       either the old or the new down window.
+     - Low
+     - The window in effect at the first bad word of the count applies
+       (section 6.4).
+     - Cases ``hunt_window_shrink_p8`` and ``hunt_link_cfg_edges_p8``.
+   * - 31
+     - The level of ``irq`` during an APB reset alone was not given.
+     - Low
+     - ``irq`` is synchronized into the ``pclk`` domain and is low while
+       ``presetn`` is low (section 12).
+     - Cases ``hunt_irq_apb_reset_p8`` and ``hunt_irq_apb_reset_c8``.
 
 5. Review of the CIOQ2 Changes
 ==============================
