@@ -69,8 +69,8 @@ SymbiYosys, eqy, Verible and g++. The test command is:
 make lint elab test coverage formal
 ```
 
-The make targets are listed in the following table. `synth`, `model` and
-`eqy-mutants` are not part of the test command.
+The make targets are listed in the following table. `synth`, `gls`, `model`
+and `eqy-mutants` are not part of the test command.
 
 | Target | What it runs |
 |---|---|
@@ -84,6 +84,7 @@ The make targets are listed in the following table. `synth`, `model` and
 | `eqy-mutants` | The eqy proofs of the equivalent mutant rows in the 8-port configurations |
 | `model` | The Murphi models of the control link and the image pipeline (needs Rumur, `apt-get install rumur`) |
 | `synth` | ASAP7 synthesis through the OpenROAD flow and slow-corner timing (see `syn/README.rst`) |
+| `gls` | Synthesis of the iq8 configuration with every RAM in flops, the check from X after reset in Icarus and one top-level case on the netlist in Verilator (`dv/gls/README.rst`) |
 
 `.ci/run` installs what is missing (g++, make, Python and ccache from Debian),
 then runs `make -j lint elab`, `make test` and `make coverage formal`. Its run
@@ -141,12 +142,13 @@ The coverage and proof figures below were measured by `make coverage` and
 
 | Figure | Target | Measured |
 |---|---|---|
-| RTL lines, iq8 and cioq8 cases and unit testbenches, 157 lines excluded with reasons | 90% | 99.9% as Verilator counts them, 81.7% counting only what changed after reset |
-| RTL branches, same runs | 90% | 98.9% as Verilator counts them, 97.1% after reset |
-| Cover points of the test plan | every point | 39 of 40 |
+| RTL lines, iq8 and cioq8 cases and unit testbenches, 157 lines excluded with reasons | 90% | 99.8% (1,254 of 1,257), 99.7% counting only what changed after reset |
+| RTL branches, same runs | 90% | 99.5% (374 of 376), 99.5% after reset |
+| Cover points of the test plan | every point | 40 of 40 |
 | One-to-one matching, 1 and 2 engines | proved | k-induction, depth 12 cycles |
 | Count safety, 1 and 2 engines | proved | k-induction, depth 12 cycles |
 | Service bound, 16 matchings, 1 engine | proved | k-induction, depth 20 cycles, from a diagonal-grant lemma proved at depth 12 |
+| Service bound, 16 matchings of both engines counted together, 2 engines | proved | k-induction, depth 20 cycles, from a two-engine diagonal-grant lemma proved at depth 12 |
 
 The implementation figures below were measured on the IQ64 build. They are
 listed in the following table.
@@ -158,6 +160,8 @@ listed in the following table.
 | IQ64 cells, flops and macros | `make synth-iq64` | 1,612,583 cells, 119,084 flops, 113 macros |
 | IQ64 worst setup slack, slow corner, before placement | `make synth-iq64` | -1,409 ps against 0 (see known issues) |
 | Full grant and accept iteration of 64 x 64 ports | `make synth-slice`, slow corner, before placement | 1,327 ps against 2,083 ps, grant half 794 ps |
+| iq8 netlist with every RAM in flops | `make gls-synth` | 411,920 cells |
+| Control outputs of the iq8 netlist after reset from X, Icarus | `make gls-xcheck` | every one known in 1,200 `clk` and 240 `pclk` cycles |
 
 ## Verification
 
@@ -166,14 +170,15 @@ The verification items are listed in the following table.
 | Item | Where | State |
 |---|---|---|
 | Reference model, written from the specification only | `dv/model` | Runs in every top-level case, self-test in `test-model` |
-| Top-level testbench with line cards, links with delay and error injection, crossbar, egress buffers and credit check | `dv/tb`, `dv/tests/cases` | 59 cases on four builds, no known failures |
+| Top-level testbench with line cards, links with delay and error injection, crossbar, egress buffers, credit check and an end-of-run comparison of every CREDIT register | `dv/tb`, `dv/tests/cases` | 96 cases on four builds (52 iq8, 36 cioq8, 5 iq64, 3 cioq2), no known failures |
 | Protocol models of the control link and the image pipeline | `dv/protocol` | `make model`, outside CI. Their counterexamples are cases |
 | VOQ image unit testbench with its own model | `dv/unit/voq_image` | In `make test` |
 | Register block and link receiver unit testbenches | `dv/unit/csr` | In `make test` |
 | CRC-16 and RAM wrapper unit tests | `dv/unit/crc`, `dv/unit/ram` | In `make test` |
 | Matching engine unit testbench with its own implementation of the algorithm, at 8 and 64 ports | `dv/unit/match` | In `make test` |
-| Formal proofs of request and match at 4 ports and 2 classes | `dv/formal` | In `make formal` |
+| Formal proofs of request and match at 4 ports and 2 classes, with one and two engines | `dv/formal` | In `make formal` |
 | Line, branch and cover-point coverage | `dv/coverage` | In `make coverage` |
+| Gate-level checks of the iq8 netlist | `dv/gls` | `make gls`, outside CI. The check from X passes. The top-level case on the netlist has not been run |
 | Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 25 killed, 4 proved equivalent by eqy, 1 waived as equivalent (M05) in `dv/mutants/known.tsv` |
 
 ## Known issues
@@ -184,10 +189,9 @@ The following items are open. Each line gives the reason.
 |---|---|
 | IQ64 misses 480 MHz before placement by 1,409 ps | Every failing unit path starts at the slot phase or slot counter of `lps_top`. The worst one passes an inverter with 334 loads and a gate that drives the addresses of the seven crossbar line RAMs, only six cells in all. Hierarchical synthesis does not buffer nets that cross kept modules. Per-unit copies of the phase registers have not been built, and the paths have not been timed after buffering (`syn/README.rst`) |
 | The CIOQ2 build has not been synthesized, so `make synth` has not run in full | The IQ64 synthesis took 1 hour 43 minutes with one engine. The CIOQ2 lps_credit, which a generic Yosys synthesis puts at 256,134 cells and 30 levels, has therefore not been timed on ASAP7 |
-| Line coverage counted after reset is 81.7%, below 90% | Verilator counts some combinational blocks only in the evaluation of the random initial state. Both figures are reported by `make coverage`, and the cover point of an APB access during core reset is not hit |
-| The service bound is proved with one engine only, and not for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The two-engine harness proves one-to-one matching and count safety only |
+| The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | M05 is waived as equivalent without a proof | It takes the port read data one core cycle earlier within the same access, which the specification does not tell apart. The eqy proofs cover the formal and 8-port configurations only, because Yosys does not finish reading the 64-port units within 20 minutes |
 | CI takes 77 minutes on 2 cores and 53 on 6, above the half-hour aim | Yosys elaboration of each 64-port build takes about 10 minutes, the two 64-port testbenches about 15 CPU minutes each, the mutants and coverage about 10 minutes each |
-| Layout (`make pnr`) and the gate-level check from X are not run | Not built yet |
+| Layout (`make pnr`) is not built, and no top-level case has run on a netlist | The Verilator build of the iq8 netlist with its 14 RAM blocks needs about 2.5 GB a block and was stopped unfinished. The check from X in Icarus passes on that netlist (`dv/gls/README.rst`) |
 | A core reset drops the cells of grants already departed | The crossbar delay line restarts empty, so those cells find no configuration. The specification states it in section 12 |
-| The fake RAM macros have no simulation model of their own | The wrappers map to them under `LPS_ASAP7_MACROS`, which only synthesis uses so far |
+| The fake RAM macros have no simulation model of their own | The wrappers map to them under `LPS_ASAP7_MACROS`, which only synthesis uses. The gate-level netlist of `make gls` holds its RAMs in flops instead |
