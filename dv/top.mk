@@ -45,9 +45,13 @@ top_cases = $(shell grep -l '^build[[:space:]]\+$(1)\b' $(TOP_CASES) /dev/null)
 # Testbench, one per build
 # -----------------------------------------------------------------------------
 
+# The 64-port builds take a lock, so that a parallel make runs only one of them
+# at a time and their memory stays bounded.
+top_lock = $(if $(filter 64,$(TOP_PORTS_$(1))),flock $(abspath $(TOP_DIR))/wide.lock)
+
 $(TOP_DIR)/%/Vtop: $(wildcard rtl/*.sv rtl/*.f) dv/tb/lps_test_top.sv $(TOP_SRCS) $(TOP_HDRS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(@D) \
+	$(call top_lock,$*) $(VERILATOR) $(TOP_VFLAGS) -Mdir $(@D) \
 	  -CFLAGS -DLPS_ENGINES=$(TOP_ENGINES_$*) -CFLAGS -DLPS_PORTS=$(TOP_PORTS_$*) \
 	  -CFLAGS -DLPS_BUILD_NAME=\\\"$*\\\" \
 	  rtl/lps_lint.vlt $(TOP_RTL_$*) $(abspath $(TOP_SRCS)) > $(@D).log 2>&1 || \
