@@ -21,6 +21,10 @@ include $(wildcard syn/*.mk)
 # mutants run after every other test, so that a failing case shows first
 TEST_TARGETS += test-mutants
 
+ifneq ($(filter test,$(MAKECMDGOALS)),)
+test-mutants: | $(filter-out test-mutants,$(TEST_TARGETS))
+endif
+
 # -----------------------------------------------------------------------------
 # lint
 # -----------------------------------------------------------------------------
