@@ -6,9 +6,12 @@ VOQ_DIR       := $(BUILD)/unit/voq_image
 VOQ_TB_DIR    := dv/unit/voq_image
 VOQ_RTL       := $(filter rtl/lps_pkg.sv rtl/lps_ram_% rtl/lps_voq_%,$(shell cat rtl/lps_iq64.f))
 VOQ_SRCS      := $(VOQ_RTL) $(VOQ_TB_DIR)/voq_image_tb.sv
-VOQ_VFLAGS    := --binary --assert --timing --timescale 1ps/1ps \
-                 --x-initial unique --x-assign unique -j $(JOBS)
 VOQ_BUILDS    := iq8 cioq8
+
+# The C++ is compiled without optimization, because the build takes far longer
+# than the sequences.
+VOQ_VFLAGS    := --binary --assert --timing --timescale 1ps/1ps \
+                 --x-initial unique --x-assign unique -j $(JOBS) -MAKEFLAGS OPT_FAST=-O0
 
 VOQ_ENGINES_iq8   := 1
 VOQ_ENGINES_cioq8 := 2
