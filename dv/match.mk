@@ -6,9 +6,11 @@ MATCH_DIR    := $(BUILD)/unit/match
 MATCH_TB_DIR := dv/unit/match
 MATCH_RTL    := rtl/lps_pkg.sv rtl/lps_rr_arb.sv rtl/lps_match.sv
 MATCH_SRCS   := $(MATCH_RTL) $(MATCH_TB_DIR)/match_dut.sv
+
+# The C++ is compiled at -O1, because the builds take longer than the sequences.
 MATCH_VFLAGS := --cc --exe --build --assert -j $(JOBS) \
                 --x-initial unique --x-assign unique --top-module match_dut \
-                -MAKEFLAGS OPT_FAST=-O2 -CFLAGS "-std=c++17 -O2 -Wall -Wextra"
+                -MAKEFLAGS OPT_FAST=-O1 -CFLAGS "-std=c++17 -O1 -Wall -Wextra"
 
 # builds: configuration, engine and whether credits are validated
 MATCH_BUILDS         := iq8 cioq8_a cioq8_b iq64
