@@ -27,12 +27,14 @@ TOP_TEST_FILES    := $(filter-out rtl/lps_iq64_top.sv,$(shell cat rtl/lps_iq64.f
 TOP_RTL_iq8       := $(TOP_TEST_FILES) --top-module lps_test_top -GENGINES=1
 TOP_RTL_cioq8     := $(TOP_TEST_FILES) --top-module lps_test_top -GENGINES=2
 
-# Long generated functions are split, because GCC at -O2 otherwise spends most
-# of an hour on the largest one.
+# Long generated functions are split, because GCC otherwise spends most of an
+# hour on the largest one. The fast code is compiled at -O1, because a build
+# takes far longer than its cases, and -O2 adds about half to the build while
+# the cases gain almost nothing.
 TOP_VFLAGS := --cc --exe --build --assert -j $(JOBS) \
               --x-initial unique --x-assign unique --prefix Vtop -o Vtop \
               --output-split-cfuncs 5000 \
-              -MAKEFLAGS OPT_FAST=-O2 \
+              -MAKEFLAGS OPT_FAST=-O1 \
               -CFLAGS "-std=c++17 -Wall -Wextra" \
               -CFLAGS "-I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath sw)"
 
