@@ -27,12 +27,14 @@ TOP_TEST_FILES    := $(filter-out rtl/lps_iq64_top.sv,$(shell cat rtl/lps_iq64.f
 TOP_RTL_iq8       := $(TOP_TEST_FILES) --top-module lps_test_top -GENGINES=1
 TOP_RTL_cioq8     := $(TOP_TEST_FILES) --top-module lps_test_top -GENGINES=2
 
-# Long generated functions are split, because GCC at -O2 otherwise spends most
-# of an hour on the largest one.
+# Long generated functions are split, because GCC otherwise spends most of an
+# hour on the largest one. The fast code is compiled at -O1, because a build
+# takes far longer than its cases, and -O2 adds about half to the build while
+# the cases gain almost nothing.
 TOP_VFLAGS := --cc --exe --build --assert -j $(JOBS) \
               --x-initial unique --x-assign unique --prefix Vtop -o Vtop \
               --output-split-cfuncs 5000 \
-              -MAKEFLAGS OPT_FAST=-O2 \
+              -MAKEFLAGS OPT_FAST=-O1 \
               -CFLAGS "-std=c++17 -Wall -Wextra" \
               -CFLAGS "-I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath sw)"
 
@@ -45,9 +47,13 @@ top_cases = $(shell grep -l '^build[[:space:]]\+$(1)\b' $(TOP_CASES) /dev/null)
 # Testbench, one per build
 # -----------------------------------------------------------------------------
 
+# The 64-port builds take a lock, so that a parallel make runs only one of them
+# at a time and their memory stays bounded.
+top_lock = $(if $(filter 64,$(TOP_PORTS_$(1))),flock $(abspath $(TOP_DIR))/wide.lock)
+
 $(TOP_DIR)/%/Vtop: $(wildcard rtl/*.sv rtl/*.f) dv/tb/lps_test_top.sv $(TOP_SRCS) $(TOP_HDRS)
 	mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VFLAGS) -Mdir $(@D) \
+	$(call top_lock,$*) $(VERILATOR) $(TOP_VFLAGS) -Mdir $(@D) \
 	  -CFLAGS -DLPS_ENGINES=$(TOP_ENGINES_$*) -CFLAGS -DLPS_PORTS=$(TOP_PORTS_$*) \
 	  -CFLAGS -DLPS_BUILD_NAME=\\\"$*\\\" \
 	  rtl/lps_lint.vlt $(TOP_RTL_$*) $(abspath $(TOP_SRCS)) > $(@D).log 2>&1 || \
