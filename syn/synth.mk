@@ -24,6 +24,13 @@ SYN_UNITS           := link_rx voq_image credit req match align grant_tx csr
 $(foreach unit,$(SYN_UNITS),$(eval SYN_SOURCES_$(unit) := $(SYN_SOURCES_iq64)))
 $(foreach unit,$(SYN_UNITS),$(eval SYN_TOP_$(unit) := lps_$(unit)))
 
+# the matching units in the CIOQ2 configuration, through the wrappers
+SYN_CIOQ2_UNITS     := credit_cioq2 req_cioq2 match_cioq2
+$(foreach unit,$(SYN_CIOQ2_UNITS),$(eval SYN_SOURCES_$(unit) := $(SYN_SOURCES_cioq2) $(abspath syn/lps_cioq2_units.sv)))
+$(foreach unit,$(SYN_CIOQ2_UNITS),$(eval SYN_TOP_$(unit) := lps_$(unit)))
+
+SYN_DESIGNS         := $(SYN_BUILDS) $(SYN_UNITS) $(SYN_CIOQ2_UNITS) slice input63
+
 # The flow is run with a clean make environment, because this make's own
 # command-line variables would otherwise reach it through MAKEFLAGS. abc can
 # hang on a long TMPDIR, so /tmp is used.
@@ -34,8 +41,7 @@ syn_flow = cd $(SYN_DIR)/$(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=
 
 syn_results = $(SYN_DIR)/$(1)/results/asap7/$(1)/base
 
-.PHONY: synth synth-report $(addprefix synth-,$(SYN_BUILDS) $(SYN_UNITS) slice input63) \
-        $(addprefix synth-sta-,$(SYN_BUILDS) $(SYN_UNITS) slice input63)
+.PHONY: synth synth-report $(addprefix synth-,$(SYN_DESIGNS)) $(addprefix synth-sta-,$(SYN_DESIGNS))
 
 # -----------------------------------------------------------------------------
 # Both builds, one synthesis at a time
@@ -53,7 +59,7 @@ synth-report:
 # One design: flow synthesis, then OpenSTA at the slow corner
 # -----------------------------------------------------------------------------
 
-$(addprefix synth-,$(SYN_BUILDS) $(SYN_UNITS) slice input63): synth-%:
+$(addprefix synth-,$(SYN_DESIGNS)): synth-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(SYN_DIR)/$*
 	cp syn/asap7.cfg $(SYN_DIR)/$*/config.mk
@@ -61,7 +67,7 @@ $(addprefix synth-,$(SYN_BUILDS) $(SYN_UNITS) slice input63): synth-%:
 	$(MAKE) synth-sta-$*
 
 # timing only, on the netlist of the last flow run
-$(addprefix synth-sta-,$(SYN_BUILDS) $(SYN_UNITS) slice input63): synth-sta-%:
+$(addprefix synth-sta-,$(SYN_DESIGNS)): synth-sta-%:
 	$(call syn_flow,$*) print-LIB_FILES | sed -n 's/^LIB_FILES: //p' > $(SYN_DIR)/$*/libs.txt
 	SYN_LIBS="$$(cat $(SYN_DIR)/$*/libs.txt)" \
 	SYN_NETLIST=$(call syn_results,$*)/1_2_yosys.v \
