@@ -114,6 +114,10 @@ capture {report_checks -path_delay max -group_path_count 40 -endpoint_path_count
 section "worst path"
 capture {report_checks -path_delay max -fields {fanout} -format full -digits 0}
 
+section "worst path list"
+capture {report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+             -unique_paths_to_endpoint -fields {fanout} -format full -digits 0}
+
 # -----------------------------------------------------------------------------
 # Named paths
 # -----------------------------------------------------------------------------
@@ -161,20 +165,23 @@ if {$top eq "lps_match_slice"} {
       [registers $match_any] \
       [registers "u_req${sep}" "${sep}deficit"]
 
-  # IQ64 has per-output XOFF and no credit registers
+  # IQ64 has per-output XOFF and no credit registers. The counters drive the
+  # credit output directly, so the kept lps_credit names them after the port.
   if {$top eq "lps_cioq2_top"} {
     named_path commit_to_credit \
         [registers $match_any] \
-        [registers "u_credit${sep}" "${sep}credit_q"]
+        [registers "u_credit${sep}" "${sep}credit(_q)?\\\["]
   }
 
   # worst endpoint slack per unit, flops and macros
   section units
+  set unit_cells [dict create]
   foreach unit {u_link_rx u_voq_image u_credit u_req u_match u_align u_grant_tx u_csr} {
     set cells [concat [registers "${unit}${sep}"] [lmap cell $macros {
       if {![regexp "${unit}${sep}" [get_full_name $cell]]} continue
       set cell
     }]]
+    dict set unit_cells $unit $cells
     if {[llength $cells] == 0} {
       puts $report [format "%-12s %8s %8s" $unit none 0]
       continue
@@ -193,6 +200,14 @@ if {$top eq "lps_match_slice"} {
       set worst [format %.0f $worst]
     }
     puts $report [format "%-12s %8s %8d %s" $unit $worst [llength $cells] [join $ends " "]]
+  }
+
+  # full report of the worst path into every unit
+  dict for {unit cells} $unit_cells {
+    if {[llength $cells] == 0} continue
+    section "unit path $unit"
+    capture [list report_checks -path_delay max -to $cells -fields {fanout} \
+                 -format full -digits 0]
   }
 }
 

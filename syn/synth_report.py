@@ -7,7 +7,10 @@ import re
 import sys
 from pathlib import Path
 
-COMMON_SECTIONS = ["counts", "summary", "worst paths", "worst path"]
+COMMON_SECTIONS = ["counts", "summary", "worst paths", "worst path", "worst path list"]
+
+# a stage drives at least this many loads to count as high fanout
+HIGH_FANOUT = 32
 
 NAMED_PATHS = {
     "slice": ["grant_half"],
@@ -92,6 +95,104 @@ def through_arrival(lines, pattern, section):
 
 
 # -----------------------------------------------------------------------------
+# Path structure
+# -----------------------------------------------------------------------------
+
+STAGE = re.compile(rf"^\s*(\d+)\s+{NUMBER}\s+{NUMBER}\s+[v^]\s+(\S+)\s+\((\S+)\)\s*$")
+END_PIN = re.compile(rf"^\s*{NUMBER}\s+{NUMBER}\s+[v^]\s+(\S+)\s+\((\S+)\)\s*$")
+
+
+# kept module of a pin, the part of its instance name before the last "/"
+def module_of(pin):
+    instance = pin.rsplit("/", 1)[0]
+    return instance.rsplit("/", 1)[0] if "/" in instance else ""
+
+
+def split_paths(lines):
+    paths = []
+    for line in lines:
+        if line.startswith("Startpoint:"):
+            paths.append([])
+        if paths:
+            paths[-1].append(line)
+    return paths
+
+
+# stages of one full path report, up to the data arrival line
+def path_stages(lines, section):
+    stages = []
+    end_pin = None
+    for line in lines:
+        if "data arrival time" in line:
+            break
+        match = STAGE.match(line)
+        if match:
+            fanout, delay, _, pin, cell = match.groups()
+            stages.append({
+                "fanout": int(fanout),
+                "delay": float(delay),
+                "pin": pin,
+                "cell": cell,
+                "module": module_of(pin),
+            })
+            continue
+        match = END_PIN.match(line)
+        if match and not match.group(3).endswith("/CLK"):
+            end_pin = (match.group(3), match.group(4))
+    if end_pin is None:
+        raise ReportError(f"section {section}: no endpoint pin")
+    return stages, end_pin
+
+
+def analyse_path(lines, section):
+    path = parse_path(lines, section)
+    stages, (end_pin, end_cell) = path_stages(lines, section)
+    cells = [stage for stage in stages if stage["cell"] not in ("in", "out")]
+    # the first cell stage of a flop start is its clock to output delay
+    launch = 1 if cells and cells[0]["pin"].rsplit("/", 1)[0] == path["start"] else 0
+    logic = cells[launch:]
+    modules = [stage["module"] for stage in cells] + [module_of(end_pin)]
+    crossings = sum(1 for before, after in zip(modules, modules[1:]) if before != after)
+    widest = max(stages, key=lambda stage: stage["fanout"]) if stages else None
+    slowest = max(stages, key=lambda stage: stage["delay"]) if stages else None
+    high = sum(stage["delay"] for stage in stages if stage["fanout"] >= HIGH_FANOUT)
+    path.update({
+        "levels": len(logic),
+        "crossings": crossings,
+        "widest": widest,
+        "slowest": slowest,
+        "high_fanout_delay": high,
+        "end_cell": end_cell,
+    })
+    return path
+
+
+def print_analysis(title, path):
+    print(f"  {title}")
+    print(f"    {path['start']} -> {path['end']} ({path['end_cell']})")
+    print(f"    slack {path['slack']:6.0f}  arrival {path['arrival']:6.0f}  "
+          f"levels {path['levels']:3d}  kept-module crossings {path['crossings']:2d}  "
+          f"delay in stages of fanout >= {HIGH_FANOUT} {path['high_fanout_delay']:6.0f}")
+    for label in ("widest", "slowest"):
+        stage = path[label]
+        if stage is not None:
+            print(f"    {label:8s} {stage['cell']:26s} fanout {stage['fanout']:5d}  "
+                  f"delay {stage['delay']:6.0f}  {stage['pin']}")
+
+
+def print_paths(build_dir):
+    sections = read_sections(build_dir / "timing.rpt")
+    if "worst path list" not in sections:
+        raise ReportError(f"{build_dir.name}: missing section worst path list")
+    print(f"{build_dir.name}")
+    for index, lines in enumerate(split_paths(sections["worst path list"])):
+        print_analysis(f"worst path {index + 1}", analyse_path(lines, "worst path list"))
+    for section, lines in sections.items():
+        if section.startswith("unit path "):
+            print_analysis(section, analyse_path(lines, section))
+
+
+# -----------------------------------------------------------------------------
 # One build
 # -----------------------------------------------------------------------------
 
@@ -129,6 +230,9 @@ def summarize(build_dir):
         result["paths"][path] = parse_path(sections[section], section, through)
     if kind in ("iq64", "cioq2"):
         result["units"] = parse_units(sections["units"])
+        for unit in result["units"]:
+            if f"unit path {unit}" not in sections:
+                raise ReportError(f"{name}: missing section unit path {unit}")
     return name, result
 
 
@@ -172,18 +276,23 @@ def print_build(name, result):
 
 
 def main():
-    if len(sys.argv) < 2:
-        print("usage: synth_report.py BUILD_DIR...", file=sys.stderr)
+    arguments = sys.argv[1:]
+    paths_only = bool(arguments) and arguments[0] == "--paths"
+    if paths_only:
+        arguments = arguments[1:]
+    if not arguments:
+        print("usage: synth_report.py [--paths] BUILD_DIR...", file=sys.stderr)
         return 2
     failed = False
-    for argument in sys.argv[1:]:
+    for argument in arguments:
         try:
-            name, result = summarize(Path(argument))
+            if paths_only:
+                print_paths(Path(argument))
+            else:
+                print_build(*summarize(Path(argument)))
         except ReportError as error:
             print(f"synth_report: {error}", file=sys.stderr)
             failed = True
-            continue
-        print_build(name, result)
     return 1 if failed else 0
 
 
