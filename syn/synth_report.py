@@ -156,12 +156,16 @@ def analyse_path(lines, section):
     widest = max(stages, key=lambda stage: stage["fanout"]) if stages else None
     slowest = max(stages, key=lambda stage: stage["delay"]) if stages else None
     high = sum(stage["delay"] for stage in stages if stage["fanout"] >= HIGH_FANOUT)
+    # abc buffers a wide net inside one module as a chain of buffers
+    buffers = [stage for stage in logic if stage["cell"].startswith("BUF")]
     path.update({
         "levels": len(logic),
         "crossings": crossings,
         "widest": widest,
         "slowest": slowest,
         "high_fanout_delay": high,
+        "buffers": len(buffers),
+        "buffer_delay": sum(stage["delay"] for stage in buffers),
         "end_cell": end_cell,
     })
     return path
@@ -173,6 +177,7 @@ def print_analysis(title, path):
     print(f"    slack {path['slack']:6.0f}  arrival {path['arrival']:6.0f}  "
           f"levels {path['levels']:3d}  kept-module crossings {path['crossings']:2d}  "
           f"delay in stages of fanout >= {HIGH_FANOUT} {path['high_fanout_delay']:6.0f}")
+    print(f"    buffers {path['buffers']:3d} with delay {path['buffer_delay']:6.0f}")
     for label in ("widest", "slowest"):
         stage = path[label]
         if stage is not None:
