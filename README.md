@@ -142,8 +142,8 @@ The coverage and proof figures below were measured by `make coverage` and
 
 | Figure | Target | Measured |
 |---|---|---|
-| RTL lines, iq8 and cioq8 cases and unit testbenches, 157 lines excluded with reasons | 90% | 99.8% (1,254 of 1,257), 99.7% counting only what changed after reset |
-| RTL branches, same runs | 90% | 99.5% (374 of 376), 99.5% after reset |
+| RTL lines, iq8 and cioq8 cases and unit testbenches, 161 lines excluded with reasons | 90% | 99.9% (1,292 of 1,293), 99.7% (1,289) counting only what changed after reset |
+| RTL branches, same runs, 10 branches excluded | 90% | 99.5% (380 of 382), 99.5% after reset |
 | Cover points of the test plan | every point | 40 of 40 |
 | One-to-one matching, 1 and 2 engines | proved | k-induction, depth 12 cycles |
 | Count safety, 1 and 2 engines | proved | k-induction, depth 12 cycles |
