@@ -157,8 +157,10 @@ listed in the following table.
 |---|---|---|
 | Flops per matching engine | Yosys `stat` of `lps_match` at 64 ports | 19,201 |
 | Verilator lint, C++ size and conversion time | `make lint` | 45 to 65 MB, 30 to 50 s per build |
-| IQ64 cells, flops and macros | `make synth-iq64` | 1,612,583 cells, 119,084 flops, 113 macros |
-| IQ64 worst setup slack, slow corner, before placement | `make synth-iq64` | -1,409 ps against 0 (see known issues) |
+| IQ64 cells, flops and macros | `make synth-iq64` | 1,557,087 cells, 121,086 flops, 113 macros |
+| IQ64 worst setup slack, slow corner, before placement | `make synth-iq64` | 223 ps, total negative slack 0 |
+| IQ64 worst hold slack, ideal clocks, before placement | `make synth-iq64` | -31 ps |
+| CIOQ2 lps_credit alone, worst setup slack with 625 ps of input delay | `make synth-credit_cioq2` | 453 ps, 337,644 cells |
 | Full grant and accept iteration of 64 x 64 ports | `make synth-slice`, slow corner, before placement | 1,327 ps against 2,083 ps, grant half 794 ps |
 | iq8 netlist with every RAM in flops | `make gls-synth` | 411,920 cells |
 | Control outputs of the iq8 netlist after reset from X, Icarus | `make gls-xcheck` | every one known in 1,200 `clk` and 240 `pclk` cycles |
@@ -187,7 +189,7 @@ The following items are open. Each line gives the reason.
 
 | Item | Reason |
 |---|---|
-| IQ64 misses 480 MHz before placement by 1,409 ps | Every failing unit path starts at the slot phase or slot counter of `lps_top`. The worst one passes an inverter with 334 loads and a gate that drives the addresses of the seven crossbar line RAMs, only six cells in all. Hierarchical synthesis does not buffer nets that cross kept modules. Per-unit copies of the phase registers have not been built, and the paths have not been timed after buffering (`syn/README.rst`) |
+| The IQ64 timing holds before placement only, and on the RTL before the registered phase strobes of lps_req, lps_match and lps_credit and the lps_credit return fix | The synthesis run took over two hours and was started before those changes. Its two worst paths cross kept-module boundaries that abc does not buffer (`up_thresh` of lps_csr to the 64 link receivers, 223 ps, and `rtt_max` to the crossbar lines, 574 ps), so they must be confirmed after buffering at placement. The hold slack of -31 ps uses ideal clocks and is repaired at clock-tree synthesis, which has not been run (`syn/README.rst`) |
 | The CIOQ2 build has not been synthesized, so `make synth` has not run in full | The IQ64 synthesis took 1 hour 43 minutes with one engine. The CIOQ2 lps_credit, which a generic Yosys synthesis puts at 256,134 cells and 30 levels, has therefore not been timed on ASAP7 |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | M05 is waived as equivalent without a proof | It takes the port read data one core cycle earlier within the same access, which the specification does not tell apart. The eqy proofs cover the formal and 8-port configurations only, because Yosys does not finish reading the 64-port units within 20 minutes |
