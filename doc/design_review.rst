@@ -124,9 +124,10 @@ The findings of the architecture review are listed in the following table.
        the pointers in the grant cycle, tier arbiters side by side.
      - ``make synth-slice``: the full grant and accept slice of 64 x 64 ports
        arrives in 1,327 ps against 2,083 ps at the slow corner before placement.
-       ``make synth-iq64`` gives 223 ps of worst setup slack for the whole
-       build before placement, after every unit instance was given its own
-       copy of the slot timer (syn/README.rst).
+       ``make synth-iq64`` and ``make synth-cioq2`` give 223 ps and 12 ps of
+       worst setup slack for the whole builds before placement, after every
+       unit instance was given its own copy of the slot timer
+       (syn/README.rst).
    * - 11
      - At R = 64 with an internal latency of at least one slot, a 64-row
        crossbar line returned the configuration 64 slots early.

@@ -86,22 +86,36 @@ and `eqy-mutants` are not part of the test command.
 | `synth` | ASAP7 synthesis through the OpenROAD flow and slow-corner timing (see `syn/README.rst`) |
 | `gls` | Synthesis of the iq8 configuration with every RAM in flops, the check from X after reset in Icarus and one top-level case on the netlist in Verilator (`dv/gls/README.rst`) |
 
-`.ci/run` installs what is missing (g++, make, Python and ccache from Debian),
-then runs `make -j lint elab`, `make test` and `make coverage formal`. Its run
-times are listed in the following table. Both runs were made at the same time
-on one 8-core machine, each pinned to its own cores, from clean clones with
-an empty HOME. Both stopped at the first proof of `make formal` on a relative
-build path, which the next commit fixed. `make formal` was then run alone in
-each clone on the same cores, and the table gives the sum of the two parts.
+`.ci/run` installs what is missing (g++, make, Python, ccache and flock from
+Debian), then runs `make -j lint elab` and `make -j test coverage formal` with
+one job per core. Independent targets run side by side, each printing its
+output in one piece. The mutants start after the other tests, and only one
+64-port testbench build runs at a time.
 
-| Cores | Wall time | CPU time |
-|---|---|---|
-| 2 | 77.0 minutes (74.7 and 2.3) | 129 minutes |
-| 6 | 52.6 minutes (51.2 and 1.4) | 141 minutes |
+The whole of `.ci/run` passed from a clean clone with an empty HOME, pinned
+to 6 cores of a shared 8-core machine, in @WALL@ minutes (@CPU@ CPU minutes).
+It has not been timed on 2 cores with these settings. The CPU time (user and
+system) of each target is listed in the following table. Each target was run
+alone from a clean clone with an empty compiler cache, pinned to two cores of
+the same machine while other jobs kept its load at about 15, so CPU time is
+the figure to compare. Figures marked (1) were taken on one core. Targets
+marked (2) were measured with the earlier compiler flags (top-level
+testbenches at -O2, register block and VOQ image testbenches at -Os).
 
-A later 6-core run of the whole of `.ci/run` on the tree with the fix, made
-while no other run was pinned to those cores, passed in 47.3 minutes (138 CPU
-minutes).
+| Target | CPU time (s) |
+|---|---|
+| `lint-iq64`, `lint-cioq2` | 39, 55 |
+| `elab-iq64` (1), `elab-cioq2` | 548, 646 |
+| `test-unit-crc`, `test-unit-ram`, `test-model` | 29, 23, 11 |
+| `test-unit-csr` (1), `test-unit-match` (1), `test-unit-voq-image` (1) | 177, 222, 120 |
+| `test-top-iq8` (1), `test-top-cioq8` (1) | 110, 126 |
+| `test-top-iq64` (1), `test-top-cioq2` (2) | 584, 1,136 |
+| `test-mutants` (2) | 2,560 |
+| `coverage` (2) | 940 |
+| `formal` | 169 |
+
+The targets add up to about 125 CPU minutes, so a 2-core run needs at least
+an hour of wall time.
 
 A case that fails and is listed in `dv/tests/known_failures.txt` is printed
 as a known failure and does not fail `make test`. Every such case is also in
@@ -150,8 +164,9 @@ The coverage and proof figures below were measured by `make coverage` and
 | Service bound, 16 matchings, 1 engine | proved | k-induction, depth 20 cycles, from a diagonal-grant lemma proved at depth 12 |
 | Service bound, 16 matchings of both engines counted together, 2 engines | proved | k-induction, depth 20 cycles, from a two-engine diagonal-grant lemma proved at depth 12 |
 
-The implementation figures below were measured on the IQ64 build. They are
-listed in the following table.
+The implementation figures below were measured on the shipped builds at
+480 MHz (2,083 ps) and the ASAP7 slow corner. `make synth` runs
+`synth-iq64` and `synth-cioq2`. They are listed in the following table.
 
 | Figure | How | Measured |
 |---|---|---|
@@ -160,6 +175,9 @@ listed in the following table.
 | IQ64 cells, flops and macros | `make synth-iq64` | 1,557,087 cells, 121,086 flops, 113 macros |
 | IQ64 worst setup slack, slow corner, before placement | `make synth-iq64` | 223 ps, total negative slack 0 |
 | IQ64 worst hold slack, ideal clocks, before placement | `make synth-iq64` | -31 ps |
+| CIOQ2 cells, flops and macros | `make synth-cioq2` | 2,467,125 cells, 165,262 flops, 132 macros |
+| CIOQ2 worst setup slack, slow corner, before placement | `make synth-cioq2` | 12 ps, total negative slack 0 |
+| CIOQ2 worst hold slack, ideal clocks, before placement | `make synth-cioq2` | -31 ps |
 | CIOQ2 lps_credit alone, worst setup slack with 625 ps of input delay | `make synth-credit_cioq2` | 453 ps, 337,644 cells |
 | Full grant and accept iteration of 64 x 64 ports | `make synth-slice`, slow corner, before placement | 1,327 ps against 2,083 ps, grant half 794 ps |
 | iq8 netlist with every RAM in flops | `make gls-synth` | 411,920 cells |
@@ -189,11 +207,11 @@ The following items are open. Each line gives the reason.
 
 | Item | Reason |
 |---|---|
-| The IQ64 timing holds before placement only, and on the RTL before the registered phase strobes of lps_req, lps_match and lps_credit and the lps_credit return fix | The synthesis run took over two hours and was started before those changes. Its two worst paths cross kept-module boundaries that abc does not buffer (`up_thresh` of lps_csr to the 64 link receivers, 223 ps, and `rtt_max` to the crossbar lines, 574 ps), so they must be confirmed after buffering at placement. The hold slack of -31 ps uses ideal clocks and is repaired at clock-tree synthesis, which has not been run (`syn/README.rst`) |
-| The CIOQ2 build has not been synthesized, so `make synth` has not run in full | The IQ64 synthesis took 1 hour 43 minutes with one engine. The CIOQ2 lps_credit, which a generic Yosys synthesis puts at 256,134 cells and 30 levels, has therefore not been timed on ASAP7 |
+| The timing of both builds holds before placement only, and on the RTL before the registered phase strobes of lps_req, lps_match and lps_credit and the lps_credit return fix | The synthesis runs took two and three hours and were started before those changes. Its two worst paths cross kept-module boundaries that abc does not buffer (`up_thresh` of lps_csr to the 64 link receivers, 223 ps, and `rtt_max` to the crossbar lines, 574 ps), so they must be confirmed after buffering at placement. The hold slack of -31 ps uses ideal clocks and is repaired at clock-tree synthesis, which has not been run (`syn/README.rst`) |
+| CIOQ2 meets 480 MHz before placement by 12 ps only | The worst path starts at `up_thresh` of lps_csr, which one inverter drives to 191 loads in the 64 link receivers across kept-module boundaries (1,125 ps). A registered copy of the threshold in each link receiver would remove it and has not been built |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | M05 is waived as equivalent without a proof | It takes the port read data one core cycle earlier within the same access, which the specification does not tell apart. The eqy proofs cover the formal and 8-port configurations only, because Yosys does not finish reading the 64-port units within 20 minutes |
-| CI takes 77 minutes on 2 cores and 53 on 6, above the half-hour aim | Yosys elaboration of each 64-port build takes about 10 minutes, the two 64-port testbenches about 15 CPU minutes each, the mutants and coverage about 10 minutes each |
+| CI needs at least an hour on 2 cores, above the half-hour aim | The targets add up to about 125 CPU minutes. The mutants take about 43, the two 64-port testbenches about 29 and the two Yosys elaborations of the 64-port builds about 20 |
 | Layout (`make pnr`) is not built, and no top-level case has run on a netlist | The Verilator build of the iq8 netlist with its 14 RAM blocks needs about 2.5 GB a block and was stopped unfinished. The check from X in Icarus passes on that netlist (`dv/gls/README.rst`) |
 | A core reset drops the cells of grants already departed | The crossbar delay line restarts empty, so those cells find no configuration. The specification states it in section 12 |
 | The fake RAM macros have no simulation model of their own | The wrappers map to them under `LPS_ASAP7_MACROS`, which only synthesis uses. The gate-level netlist of `make gls` holds its RAMs in flops instead |
