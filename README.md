@@ -207,7 +207,7 @@ The following items are open. Each line gives the reason.
 
 | Item | Reason |
 |---|---|
-| The timing of both builds holds before placement only, and on the RTL before the registered phase strobes of lps_req, lps_match and lps_credit and the lps_credit return fix | The synthesis runs took two and three hours and were started before those changes. Its two worst paths cross kept-module boundaries that abc does not buffer (`up_thresh` of lps_csr to the 64 link receivers, 223 ps, and `rtt_max` to the crossbar lines, 574 ps), so they must be confirmed after buffering at placement. The hold slack of -31 ps uses ideal clocks and is repaired at clock-tree synthesis, which has not been run (`syn/README.rst`) |
+| The timing of both builds holds before placement only, and on the RTL before the registered phase strobes of lps_req, lps_match and lps_credit and the lps_credit return fix | The synthesis runs took two and three hours and were started before those changes. The two worst paths of each build cross kept-module boundaries that abc does not buffer (`up_thresh` of lps_csr to the 64 link receivers, and `rtt_max` to the crossbar lines), so they must be confirmed after buffering at placement. The hold slack of -31 ps uses ideal clocks and is repaired at clock-tree synthesis, which has not been run (`syn/README.rst`) |
 | CIOQ2 meets 480 MHz before placement by 12 ps only | The worst path starts at `up_thresh` of lps_csr, which one inverter drives to 191 loads in the 64 link receivers across kept-module boundaries (1,125 ps). A registered copy of the threshold in each link receiver would remove it and has not been built |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | M05 is waived as equivalent without a proof | It takes the port read data one core cycle earlier within the same access, which the specification does not tell apart. The eqy proofs cover the formal and 8-port configurations only, because Yosys does not finish reading the 64-port units within 20 minutes |
