@@ -213,5 +213,6 @@ The following items are open. Each line gives the reason.
 | M05 is waived as equivalent without a proof | It takes the port read data one core cycle earlier within the same access, which the specification does not tell apart. The eqy proofs cover the formal and 8-port configurations only, because Yosys does not finish reading the 64-port units within 20 minutes |
 | CI needs at least an hour on 2 cores, above the half-hour aim | The targets add up to about 125 CPU minutes. The mutants take about 43, the two 64-port testbenches about 29 and the two Yosys elaborations of the 64-port builds about 20 |
 | Layout (`make pnr`) is not built, and no top-level case has run on a netlist | The Verilator build of the iq8 netlist with its 14 RAM blocks needs about 2.5 GB a block and was stopped unfinished. The check from X in Icarus passes on that netlist (`dv/gls/README.rst`) |
+| The outcome of an APB write with every `pstrb` bit low, of an IMG_SEL input at or above *P* and of a CREDIT read in IQ64 is neither specified nor tested | Found while writing the top-level cases. The CREDIT registers are compared with the model at the end of every cioq8 case, not during traffic |
 | A core reset drops the cells of grants already departed | The crossbar delay line restarts empty, so those cells find no configuration. The specification states it in section 12 |
 | The fake RAM macros have no simulation model of their own | The wrappers map to them under `LPS_ASAP7_MACROS`, which only synthesis uses. The gate-level netlist of `make gls` holds its RAMs in flops instead |
