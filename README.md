@@ -93,7 +93,7 @@ output in one piece. The mutants start after the other tests, and only one
 64-port testbench build runs at a time.
 
 The whole of `.ci/run` passed from a clean clone with an empty HOME, pinned
-to 6 cores of a shared 8-core machine, in @WALL@ minutes (@CPU@ CPU minutes).
+to 6 cores of a shared 8-core machine, in 26.0 minutes (99 CPU minutes).
 It has not been timed on 2 cores with these settings. The CPU time (user and
 system) of each target is listed in the following table. Each target was run
 alone from a clean clone with an empty compiler cache, pinned to two cores of
