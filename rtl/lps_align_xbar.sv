@@ -63,15 +63,22 @@ module lps_align_xbar
   assign read_next  = (phase + 1'b1 == PH_READ);
   assign commit_row = slot - 1'b1;
 
+  // R is copied here, to keep the R register of lps_align off the address
+  // logic of every line. It changes only at the end of phase 7 and is read in
+  // phase 5.
+  logic [RTT_W-1:0] rtt_line;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ce   <= 1'b0;
-      we   <= 1'b0;
-      addr <= '0;
+      ce       <= 1'b0;
+      we       <= 1'b0;
+      addr     <= '0;
+      rtt_line <= RTT_W'(CFG.max_rtt);
     end else begin
-      ce   <= write_next || read_next;
-      we   <= write_next;
-      addr <= write_next ? commit_row : commit_row - ROW_W'(rtt_max);
+      ce       <= write_next || read_next;
+      we       <= write_next;
+      addr     <= write_next ? commit_row : commit_row - ROW_W'(rtt_line);
+      rtt_line <= rtt_max;
     end
   end
 

@@ -38,6 +38,39 @@ module lps_link_rx
   localparam bit FC_CREDITS = CFG.engines > 1;
 
   // ===========================================================================
+  // Control copies
+  // ===========================================================================
+
+  // Each receiver registers its own copy of the shared controls, to avoid one
+  // register of lps_csr or lps_align driving logic in all 64 receivers. The
+  // state machine reads them in phase 1, and R and its pending flag only
+  // change at the end of phase 7, so the copies give the same result there.
+  logic [THRESH_W-1:0] up_setting;
+  logic [THRESH_W-1:0] down_setting;
+  logic [THRESH_W-1:0] window_setting;
+  logic                force_down;
+  logic                rtt_hold;
+  logic [   RTT_W-1:0] rtt_limit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      up_setting     <= '0;
+      down_setting   <= '0;
+      window_setting <= '0;
+      force_down     <= 1'b0;
+      rtt_hold       <= 1'b1;
+      rtt_limit      <= RTT_W'(CFG.max_rtt);
+    end else begin
+      up_setting     <= global_cfg.up_thresh;
+      down_setting   <= global_cfg.down_thresh;
+      window_setting <= global_cfg.down_window;
+      force_down     <= port_cfg.force_down;
+      rtt_hold       <= hold;
+      rtt_limit      <= rtt_max;
+    end
+  end
+
+  // ===========================================================================
   // Word sampling
   // ===========================================================================
 
@@ -143,9 +176,9 @@ module lps_link_rx
   logic                aged_stale;
   logic                aged_fresh;
 
-  assign up_threshold = global_cfg.up_thresh == '0 ? THRESH_W'(1) : global_cfg.up_thresh;
-  assign down_threshold = global_cfg.down_thresh == '0 ? THRESH_W'(1) : global_cfg.down_thresh;
-  assign down_window = global_cfg.down_window == '0 ? THRESH_W'(1) : global_cfg.down_window;
+  assign up_threshold = up_setting == '0 ? THRESH_W'(1) : up_setting;
+  assign down_threshold = down_setting == '0 ? THRESH_W'(1) : down_setting;
+  assign down_window = window_setting == '0 ? THRESH_W'(1) : window_setting;
 
   // a word out of sequence starts a new run
   assign train_run = train_count != '0 && word.seq == train_seq + 1'b1 ?
@@ -170,7 +203,7 @@ module lps_link_rx
   logic [RTT_W:0] rtt_margin;
   logic           rtt_in_range;
 
-  assign rtt_margin   = {1'b0, rtt_max} - {1'b0, marker_wait};
+  assign rtt_margin   = {1'b0, rtt_limit} - {1'b0, marker_wait};
   assign rtt_in_range = rtt_margin[RTT_W:DELAY_W] == '0;
 
   // ===========================================================================
@@ -200,7 +233,7 @@ module lps_link_rx
 
   // A pending change of R takes an up link down too, because the change waits
   // for every port to stay out of LINK_UP.
-  assign held    = port_cfg.force_down || hold;
+  assign held    = force_down || rtt_hold;
   assign checked = state == LINK_UP && !held;
   assign accept  = up_good && !queue_full;
   assign up_bad  = checked && !accept;
@@ -293,7 +326,7 @@ module lps_link_rx
           bad_count_next   = '0;
           window_left_next = '0;
           leave_up         = 1'b1;
-          forced_down      = held ? port_cfg.force_down : !(up_bad && bad_reaches);
+          forced_down      = held ? force_down : !(up_bad && bad_reaches);
         end else if (accept) begin
           uncovered_next = word.seq + 1'b1;
           emit           = 1'b1;
@@ -485,7 +518,7 @@ module lps_link_rx
   assert property (link.up == (link.state == LINK_UP));
 
   a_up_delay :
-  assert property (link.up |-> {1'b0, link.rtt} + (RTT_W + 1)'(link.delay) == {1'b0, rtt_max});
+  assert property (link.up |-> {1'b0, link.rtt} + (RTT_W + 1)'(link.delay) == {1'b0, rtt_limit});
 
   a_marker_state :
   assert property (link.marker_req |-> link.state == LINK_MARKER);
