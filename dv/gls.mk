@@ -27,9 +27,9 @@ gls_flow = cd $(GLS_SYN_DIR) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/
            SYN_TOP=lps_gls_top SYN_NAME=iq8 SYN_SDC=$(abspath syn/lps_asap7.sdc) \
            SYN_SOURCES="$(abspath $(GLS_RTL))"
 
-.PHONY: gls gls-synth gls-macros gls-xcheck gls-test
+.PHONY: gls gls-synth gls-macros gls-xcheck gls-test gls-cases
 
-gls: gls-macros gls-xcheck gls-test
+gls: gls-macros gls-xcheck gls-test gls-cases
 
 # -----------------------------------------------------------------------------
 # Netlist
@@ -110,6 +110,14 @@ $(GLS_DIR)/tb/Vtop: $(GLS_NETLIST) $(GLS_DIR)/cells/asap7_cells.v $(GLS_MACROS) 
 gls-test: $(GLS_DIR)/tb/Vtop
 	$(GLS_DIR)/tb/Vtop +verilator+rand+reset+2 +case=$(GLS_CASE) > $(GLS_DIR)/tb/run.log 2>&1; \
 	  rc=$$?; tail -5 $(GLS_DIR)/tb/run.log; exit $$rc
+
+# every iq8 case, run and reported as in test-top-iq8
+gls-cases: $(GLS_DIR)/tb/Vtop
+	@rm -rf $(GLS_DIR)/log && mkdir -p $(GLS_DIR)/log
+	@printf '%s\n' $(call top_cases,iq8) | grep . | xargs -P $(GLS_JOBS) -I CASE sh -c \
+	  'log=$(GLS_DIR)/log/$$(basename CASE .case); \
+	   timeout 1800 $(GLS_DIR)/tb/Vtop +verilator+rand+reset+2 +case=CASE > $$log.log 2>&1; echo $$? > $$log.rc'
+	@dv/tb/report.sh gls-iq8 $(GLS_DIR)/log $(call top_cases,iq8)
 
 # -----------------------------------------------------------------------------
 # RAM wrappers on the macro models
