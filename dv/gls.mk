@@ -113,6 +113,7 @@ gls-test: $(GLS_DIR)/tb/Vtop
 
 # every iq8 case, run and reported as in test-top-iq8
 gls-cases: $(GLS_DIR)/tb/Vtop
+	@test -n "$(strip $(call top_cases,iq8))" || { echo "gls: no iq8 cases"; exit 1; }
 	@rm -rf $(GLS_DIR)/log && mkdir -p $(GLS_DIR)/log
 	@printf '%s\n' $(call top_cases,iq8) | grep . | xargs -P $(GLS_JOBS) -I CASE sh -c \
 	  'log=$(GLS_DIR)/log/$$(basename CASE .case); \
@@ -129,5 +130,8 @@ test-unit-ram-macros:
 	$(VERILATOR) $(UNIT_VFLAGS) -DLPS_ASAP7_MACROS -Mdir $(BUILD)/unit/ram_macros -o ram_tb \
 	  --top-module ram_tb dv/gls/lps_gls_macros.vlt $(GLS_MACROS) $(UNIT_RAM_SRCS)
 	$(BUILD)/unit/ram_macros/ram_tb +verilator+rand+reset+2 +seed=1
+	for model in $(basename $(notdir $(filter dv/gls/macros/fake%,$(GLS_MACROS)))); do \
+	  $(VERILATOR) --lint-only -Wall --top-module $$model $(GLS_MACROS) || exit 1; \
+	done
 
 TEST_TARGETS += test-unit-ram-macros
