@@ -2,14 +2,9 @@
 # =============================================================================
 # check_macro_pins.py : macro model ports against LEF and Liberty
 # =============================================================================
-"""Compare the ports of every fake macro model with the platform views.
+"""Usage: check_macro_pins.py PLATFORM_DIR MODEL.sv...
 
-Usage: check_macro_pins.py PLATFORM_DIR MODEL.sv...
-
-Each model must have the pin names, directions and widths of the Liberty
-cell and the pin names and bit counts of the LEF macro, and every output arc
-of the cell must be a rising_edge arc, as the models update on the rising
-clock edge. Any mismatch, a missing view or an unparsed model fails the check.
+A missing view, an unparsed model or any difference fails the check.
 """
 
 import re

@@ -17,10 +17,10 @@ module lps_gls_fakeram #(
 
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // The Liberty view gives rd_out no arc other than the clock edge, so the
-  // word is held while ce_in is low. An unknown control or address makes the
-  // output unknown, and the whole array too when a write cannot be ruled out,
-  // so that a gate-level X is never hidden by the macro.
+  // The Liberty view does not say what rd_out does while ce_in is low. The
+  // word is held, as the wrapper expects. An unknown control or address makes
+  // the output unknown, and the whole array too when a write cannot be ruled
+  // out, so that an X in the netlist is not hidden by the macro in Icarus.
   always_ff @(posedge clk) begin
     if ($isunknown(ce_in) || (ce_in && ($isunknown(we_in) || $isunknown(addr_in)))) begin
       rd_out <= 'x;

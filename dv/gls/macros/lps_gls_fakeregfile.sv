@@ -36,9 +36,9 @@ module lps_gls_fakeregfile #(
   // Read port
   // ===========================================================================
 
-  // rdata_out is held while ren_in is low. With rclk and wclk on one net, a
-  // read of the row being written returns the old word, because both ports
-  // update by nonblocking assignment on the same edge.
+  // rdata_out is held while ren_in is low, as the wrapper expects. With rclk
+  // and wclk on one net, a read of the row being written returns the old
+  // word, because both ports update by nonblocking assignment on one edge.
   always_ff @(posedge rclk) begin
     if ($isunknown(ren_in) || (ren_in && $isunknown(raddr_in))) begin
       rdata_out <= 'x;
