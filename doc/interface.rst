@@ -810,6 +810,8 @@ Link down and commit on one input       The commit of the matching validated
                                         bank clear
 APB read of a counter against an        The read returns the value before or
 increment                               after the increment (order free)
+APB read of a port register against     The read is taken in phase 4 of a
+traffic                                 slot (section 14.4)
 APB write of a control against          The cycle in which the control takes
 matching                                effect is free. In CIOQ2 it can take
                                         effect between the sampling of
@@ -823,6 +825,9 @@ Image read port against bank traffic    The read uses a spare bank cycle and
 14. Register Map
 ================
 
+14.1 Registers
+--------------
+
 The APB data bus is 32 bits. Addresses are byte addresses and every register
 is word aligned. An unmapped address answers with ``pslverr``. The map is
 given in the following table.
@@ -830,7 +835,8 @@ given in the following table.
 =================  ============  ====  =================================================
 Address            Register      Type  Fields
 =================  ============  ====  =================================================
-0x0000             BUILD_ID      RO    Build identification
+0x0000             BUILD_ID      RO    31:24 identifier, 23:20 major version,
+                                       19:16 minor version, 15:8 engines, 7:0 ports
 0x0004             CTRL          RW    0 enable, 14:8 R (reset 64), 16 r_pending (RO)
 0x0008             LINK_CFG      RW    7:0 up threshold (8), 15:8 down threshold (4),
                                        23:16 down window (32)
@@ -843,9 +849,9 @@ Address            Register      Type  Fields
 0x0020             SLOT          RO    15:0 slot number
 0x1000 + 64p       PORT_CTRL     RW    0 enable (1), 1 force down (0)
 0x1004 + 64p       PORT_STATUS   RO    2:0 link state, 3 suspect, 4 XOFF,
-                                       11:8 audit, 22:16 r, 29:24 delay
+                                       11:8 audit (zero in IQ64), 22:16 r, 29:24 delay
 0x1008 + 64p       QUANTUM       RW    3:0 class 1, 7:4 class 2, 11:8 class 3 (1 each)
-0x100C + 64p       CREDIT        RO    8 bits per class, class 0 in 7:0
+0x100C + 64p       CREDIT        RO    8 bits per class, class 0 in 7:0 (zero in IQ64)
 0x1010 + 64p       CNT_CRC       RC    15:0 count
 0x1014 + 64p       CNT_RANGE     RC    15:0 count
 0x1018 + 64p       CNT_SEQ       RC    15:0 count
@@ -857,9 +863,113 @@ Address            Register      Type  Fields
 0x1030 + 64p       CNT_CREDIT    RC    15:0 count (zero in IQ64)
 =================  ============  ====  =================================================
 
-RC counters clear when written with any value. Reserved bits read as zero,
-and fields without a stated reset value reset to zero. A write of an RO
-register completes without error and has no effect. An address whose bits
-1:0 are not zero is unmapped, and so are the registers of ports at or above
-*P*. The R field of CTRL is checked only when its byte lane is written
-(``pstrb[1]`` high).
+Reserved bits read as zero, and fields without a stated reset value reset to
+zero. An address whose bits 1:0 are not zero is unmapped, and so are the
+registers of ports at or above *P*. Bit *k* of the audit field is set while
+class *k* of the port's output is in an audit (section 10.3).
+
+14.2 Write strobes
+------------------
+
+Byte lane *k* holds bits 8\ *k* + 7 to 8\ *k* and is written only when
+``pstrb[k]`` is high. Every writable field lies within one lane, except the
+count of the RC counters, which spans lanes 0 and 1. A write with every
+``pstrb`` bit low completes without error at a mapped address and has no
+effect at all. It changes no field, clears no status bit or counter and
+starts no image read. At an unmapped address it completes with ``pslverr``
+like any other access.
+
+The effect of a write with some lanes low depends on the register type, as
+given in the following table.
+
+=======  ============================  ================================================
+Type     Registers                     Write with some lanes low
+=======  ============================  ================================================
+RW       CTRL, LINK_CFG, CREDIT_CFG,   A field takes the written value when its lane
+         IRQ_ENABLE, PORT_CTRL and     is written and keeps its value otherwise. The
+         QUANTUM                       R field of CTRL is range checked only when
+                                       ``pstrb[1]`` is high.
+W1C      IRQ_STATUS                    Bits are cleared only when ``pstrb[0]`` is high.
+RC       CNT_CRC to CNT_CREDIT         The whole counter is cleared, whatever the
+                                       data, when ``pstrb[0]`` or ``pstrb[1]`` is
+                                       high. Otherwise it is left counting.
+RO       BUILD_ID, IMG_DATA, SLOT,     No effect and no error, whatever the strobes.
+         PORT_STATUS, CREDIT and
+         CTRL.r_pending
+RW       IMG_SEL                       The input follows lane 0 and the VOQ follows
+                                       lane 1. A read of the selection after the
+                                       write starts when ``pstrb[0]`` or ``pstrb[1]``
+                                       is high. Otherwise no read starts and IMG_DATA
+                                       is unchanged.
+=======  ============================  ================================================
+
+14.3 Image read port
+--------------------
+
+A write of IMG_SEL that starts a read clears IMG_DATA.valid before the write
+completes. IMG_DATA then reads valid 0 until the read has completed, and
+valid 1 with *I* and *N* of the selected VOQ afterwards, until the next read
+starts. Only one read is outstanding at the image. A read started while
+another is in flight waits for it, and the data of the earlier read is
+discarded.
+
+A selection is out of range when its input is at or above *P*, its output is
+at or above *P* or its class is at or above *C*. It is written to IMG_SEL
+without error and reads back as written. Its read completes like any other
+with valid 1 and *I* = *N* = 0.
+
+14.4 Read timing of port registers
+----------------------------------
+
+A read of a port register (address 0x1000 and above) is taken in phase 4 of
+a slot, the phase in which engine A samples its requests. The core waits for
+that phase, which adds up to eight ``clk`` cycles to the access. The slot *s*
+of the read is one whose phase 4 lies after the ``pclk`` edge that samples
+the setup phase of the access and before the ``pclk`` edge that samples
+``pready`` high. Writes of port registers do not wait.
+
+The values taken in slot *s* relate to the order of effects of section 9 as
+given in the following table.
+
+=========================  ====================================================
+Register and field         Value read in slot *s*
+=========================  ====================================================
+PORT_STATUS link state,    After step 1 of slot *s*
+suspect, XOFF, r, delay
+PORT_STATUS audit, CREDIT  As seen by the request sampling of
+(CIOQ2)                    m\ :sup:`A`\ :sub:`s` in step 2 of section 9.2. This
+                           includes the commits of m\ :sup:`A`\ :sub:`s-1` and
+                           m\ :sup:`B`\ :sub:`s-2` and the audit starts and
+                           ends of step 1 of slot *s*. It excludes the sweep
+                           audits and credit returns that step 2 applies next.
+CNT_CRC to CNT_CREDIT      The count in phase 4 of slot *s*, with or without
+                           an increment of the same slot (section 13)
+PORT_CTRL, QUANTUM         The value last written
+=========================  ====================================================
+
+14.5 Build identification
+-------------------------
+
+BUILD_ID identifies the release and the configuration. Its fields are listed
+in the following table.
+
+=====  ==============  ==========================================================
+Bits   Field           Value
+=====  ==============  ==========================================================
+31:24  identifier      0x4C
+23:20  major version   1
+19:16  minor version   0
+15:8   engines         *E*, 1 in IQ64 and 2 in CIOQ2
+7:0    ports           *P* as two decimal digits, 0x64 for 64 ports
+=====  ==============  ==========================================================
+
+Release 1.0 therefore reads as given in the following table.
+
+=============  ===========
+Build          BUILD_ID
+=============  ===========
+IQ64           0x4C100164
+CIOQ2          0x4C100264
+iq8            0x4C100108
+cioq8          0x4C100208
+=============  ===========
