@@ -321,6 +321,11 @@ struct Model::Impl {
   std::vector<std::array<Closed, 4>> closed;
   std::vector<SweepAudit> sweep_audits;
 
+  // port registers as read in phase 4 of the last slot
+  std::vector<uint32_t> status_read;
+  std::vector<uint32_t> credit_read;
+  void capture_reads();
+
   // outputs
   bool tx_active = false;
   std::vector<uint64_t> tx;
@@ -398,6 +403,8 @@ Model::Impl::Impl(const ModelConfig& config)
   commit_total.assign(ports, {});
   closed.assign(ports, {});
   for (auto& row : closed) row.fill(Closed{-1, 0, 0});
+  status_read.assign(ports, 0);
+  credit_read.assign(ports, 0);
   tx.assign(ports, 0);
 
   for (int engine = 0; engine < 2; ++engine) {
@@ -985,6 +992,29 @@ void Model::Impl::egress_report(int port, uint64_t word) {
 }
 
 // =============================================================================
+// Port registers
+// =============================================================================
+
+// Taken after the words of the slot and before the sweep audits and credit
+// returns that follow the sampling of engine A.
+void Model::Impl::capture_reads() {
+  for (int port = 0; port < ports; ++port) {
+    const Link& link = links[port];
+    uint32_t status = static_cast<uint32_t>(link.state) | uint32_t(link.suspect) << 3 |
+                      uint32_t(link.xoff) << 4 | static_cast<uint32_t>(link.rtt & 0x7F) << 16 |
+                      static_cast<uint32_t>(link.delay & 0x3F) << 24;
+    uint32_t credits = 0;
+    if (flow_credit())
+      for (int tclass = 0; tclass < classes; ++tclass) {
+        if (audit[port][tclass] != AUDIT_IDLE) status |= 1u << (8 + tclass);
+        credits |= static_cast<uint32_t>(credit[port][tclass] & 0xFF) << (8 * tclass);
+      }
+    status_read[port] = status;
+    credit_read[port] = credits;
+  }
+}
+
+// =============================================================================
 // Slot step
 // =============================================================================
 
@@ -1070,6 +1100,7 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
   // matchings and operation window
   if (engines == 1) {
     apply_staged(Model::POINT_SAMPLE_A);
+    capture_reads();
     Requests requests = sample(0);
     std::vector<Pair> pairs = iterate(0, requests);
     window_start();
@@ -1078,6 +1109,7 @@ void Model::Impl::step(const std::vector<bool>& rx_valid, const std::vector<uint
     commit(0, requests, pairs);
   } else {
     apply_staged(Model::POINT_SAMPLE_A);
+    capture_reads();
     Requests requests = sample(0);
     std::vector<Pair> pairs = iterate(0, requests);
     start_sweep_audits();                       // after engine A has sampled
@@ -1287,6 +1319,8 @@ Model::Closed Model::last_closed(int out_port, int tclass) const {
 }
 int Model::egress_seen(int out_port, int tclass) const { return impl_->fc_last.at(out_port).at(tclass); }
 int Model::audit(int out_port, int tclass) const { return impl_->audit.at(out_port).at(tclass); }
+uint32_t Model::port_status_read(int port) const { return impl_->status_read.at(port); }
+uint32_t Model::credit_read(int out_port) const { return impl_->credit_read.at(out_port); }
 int Model::counter(int port, Event event) const { return impl_->counters.at(port).at(event); }
 void Model::clear_counter(int port, Event event) { impl_->counters.at(port).at(event) = 0; }
 uint32_t Model::irq_status() const { return impl_->irq; }
@@ -1305,5 +1339,271 @@ int Model::accept_pointer(int engine, int in_port) const {
 }
 
 int Model::queue_words(int in_port) const { return static_cast<int>(impl_->queues.at(in_port).size()); }
+
+// =============================================================================
+// Register file
+// =============================================================================
+
+namespace {
+
+constexpr uint32_t kBuildIdent      = 0x4C;
+constexpr uint32_t kVersionMajor    = 1;
+constexpr uint32_t kVersionMinor    = 0;
+constexpr uint32_t kIrqBits         = 0x7;
+constexpr uint32_t kImageValid      = 0x80000000u;
+constexpr uint32_t kImageSelectBits = 0x0000FF3Fu;
+constexpr uint32_t kStatusLinkBits  = 0x3F7F0000u;  // r and delay
+
+uint32_t lane_mask(uint32_t strobe) {
+  uint32_t lanes = 0;
+  for (int lane = 0; lane < 4; ++lane)
+    if ((strobe >> lane) & 1) lanes |= 0xFFu << (8 * lane);
+  return lanes;
+}
+
+uint32_t ctrl_bits(const ModelConfig& cfg) {
+  return uint32_t(cfg.enable) | static_cast<uint32_t>(cfg.rtt_max & 0x7F) << 8;
+}
+
+uint32_t link_cfg_bits(const ModelConfig& cfg) {
+  return static_cast<uint32_t>(cfg.up_thresh & 0xFF) | static_cast<uint32_t>(cfg.down_thresh & 0xFF) << 8 |
+         static_cast<uint32_t>(cfg.down_window & 0xFF) << 16;
+}
+
+bool port_enabled(const ModelConfig& cfg, int port) {
+  return port < int(cfg.port_enable.size()) ? cfg.port_enable[port] : true;
+}
+
+bool port_forced(const ModelConfig& cfg, int port) {
+  return port < int(cfg.force_down.size()) ? cfg.force_down[port] : false;
+}
+
+int port_quantum(const ModelConfig& cfg, int port, int tclass) {
+  return port < int(cfg.quantum.size()) ? cfg.quantum[port][tclass] & 0xF : 1;
+}
+
+uint32_t port_ctrl_bits(const ModelConfig& cfg, int port) {
+  return uint32_t(port_enabled(cfg, port)) | uint32_t(port_forced(cfg, port)) << 1;
+}
+
+uint32_t quantum_bits(const ModelConfig& cfg, int port) {
+  uint32_t bits = 0;
+  for (int tclass = 1; tclass < 4; ++tclass)
+    bits |= static_cast<uint32_t>(port_quantum(cfg, port, tclass)) << (4 * (tclass - 1));
+  return bits;
+}
+
+bool same_controls(const ModelConfig& a, const ModelConfig& b, int ports) {
+  if (ctrl_bits(a) != ctrl_bits(b) || link_cfg_bits(a) != link_cfg_bits(b) ||
+      (a.credit_cap & 0xFF) != (b.credit_cap & 0xFF))
+    return false;
+  for (int port = 0; port < ports; ++port)
+    if (port_ctrl_bits(a, port) != port_ctrl_bits(b, port) || quantum_bits(a, port) != quantum_bits(b, port))
+      return false;
+  return true;
+}
+
+}  // namespace
+
+Registers::Registers(int ports, int engines) : ports_(ports), engines_(engines) {}
+
+RegisterType Registers::type(uint32_t address) const {
+  if (address & 3) return REG_UNMAPPED;
+  if (address < REG_PORT_BASE) {
+    switch (address) {
+      case REG_BUILD_ID:
+      case REG_IMG_DATA:
+      case REG_SLOT:
+        return REG_RO;
+      case REG_CTRL:
+      case REG_LINK_CFG:
+      case REG_CREDIT_CFG:
+      case REG_IRQ_ENABLE:
+      case REG_IMG_SEL:
+        return REG_RW;
+      case REG_IRQ_STATUS:
+        return REG_W1C;
+      default:
+        return REG_UNMAPPED;
+    }
+  }
+  const uint32_t port = (address - REG_PORT_BASE) / REG_PORT_SIZE;
+  const uint32_t offset = (address - REG_PORT_BASE) % REG_PORT_SIZE;
+  if (port >= uint32_t(ports_) || offset > PORT_REG_LAST) return REG_UNMAPPED;
+  if (offset == PORT_REG_CTRL || offset == PORT_REG_QUANTUM) return REG_RW;
+  if (offset == PORT_REG_STATUS || offset == PORT_REG_CREDIT) return REG_RO;
+  return REG_RC;
+}
+
+bool Registers::port_register(uint32_t address) const {
+  return address >= REG_PORT_BASE && type(address) != REG_UNMAPPED;
+}
+
+// ports as two decimal digits
+uint32_t Registers::build_id() const {
+  return kBuildIdent << 24 | kVersionMajor << 20 | kVersionMinor << 16 | static_cast<uint32_t>(engines_) << 8 |
+         static_cast<uint32_t>(ports_ / 10) << 4 | static_cast<uint32_t>(ports_ % 10);
+}
+
+RegisterWrite Registers::decode(uint32_t address, uint32_t data, uint32_t strobe, const ModelConfig& cfg) const {
+  RegisterWrite write;
+  write.cfg = cfg;
+  const RegisterType kind = type(address);
+  if (kind == REG_UNMAPPED) {
+    write.error = true;
+    return write;
+  }
+  const uint32_t lanes = lane_mask(strobe);
+  if (lanes == 0 || kind == REG_RO) return write;
+  const auto merge = [lanes, data](uint32_t current) { return (current & ~lanes) | (data & lanes); };
+
+  ModelConfig& next = write.cfg;
+  next.port_enable.resize(ports_, true);
+  next.force_down.resize(ports_, false);
+  next.quantum.resize(ports_, {1, 1, 1, 1});
+
+  // global registers
+  if (address == REG_CTRL) {
+    const int rtt = static_cast<int>((data >> 8) & 0x7F);
+    if ((strobe & 2) && (rtt < 1 || rtt > 64)) {
+      write.error = true;
+      write.cfg = cfg;
+      return write;
+    }
+    const uint32_t bits = merge(ctrl_bits(cfg));
+    next.enable = bits & 1;
+    next.rtt_max = static_cast<int>((bits >> 8) & 0x7F);
+  } else if (address == REG_LINK_CFG) {
+    const uint32_t bits = merge(link_cfg_bits(cfg));
+    next.up_thresh = static_cast<int>(bits & 0xFF);
+    next.down_thresh = static_cast<int>((bits >> 8) & 0xFF);
+    next.down_window = static_cast<int>((bits >> 16) & 0xFF);
+  } else if (address == REG_CREDIT_CFG) {
+    next.credit_cap = static_cast<int>(merge(static_cast<uint32_t>(cfg.credit_cap & 0xFF)) & 0xFF);
+  } else if (address == REG_IRQ_ENABLE) {
+    write.irq_enable = true;
+    write.irq_enable_bits = merge(irq_enable_) & kIrqBits;
+  } else if (address == REG_IRQ_STATUS) {
+    if (strobe & 1) write.irq_clear = data & kIrqBits;
+  } else if (address == REG_IMG_SEL) {
+    write.image_select = true;
+    write.image_select_bits = merge(image_select_) & kImageSelectBits;
+    write.image_read = (strobe & 3) != 0;
+  }
+
+  // port registers
+  if (address >= REG_PORT_BASE) {
+    const int port = static_cast<int>((address - REG_PORT_BASE) / REG_PORT_SIZE);
+    const uint32_t offset = (address - REG_PORT_BASE) % REG_PORT_SIZE;
+    if (offset == PORT_REG_CTRL) {
+      const uint32_t bits = merge(port_ctrl_bits(cfg, port));
+      next.port_enable[port] = bits & 1;
+      next.force_down[port] = (bits >> 1) & 1;
+    } else if (offset == PORT_REG_QUANTUM) {
+      const uint32_t bits = merge(quantum_bits(cfg, port));
+      for (int tclass = 1; tclass < 4; ++tclass)
+        next.quantum[port][tclass] = static_cast<int>((bits >> (4 * (tclass - 1))) & 0xF);
+    } else if (kind == REG_RC && (strobe & 3)) {
+      write.counter_port = port;
+      write.counter_event = static_cast<Event>((offset - PORT_REG_COUNT) / 4);
+    }
+  }
+
+  write.control = !same_controls(cfg, next, ports_);
+  return write;
+}
+
+void Registers::apply(const RegisterWrite& write) {
+  if (write.error) return;
+  if (write.irq_enable) irq_enable_ = write.irq_enable_bits;
+  if (write.image_select) image_select_ = write.image_select_bits;
+  if (write.image_read) {
+    image_state_ = IMAGE_PENDING;
+    image_expected_.clear();
+  }
+}
+
+RegisterValue Registers::value(uint32_t address, const ModelConfig& cfg, const Model& model) const {
+  RegisterValue read;
+  if (type(address) == REG_UNMAPPED) {
+    read.mask = 0;
+    return read;
+  }
+  switch (address) {
+    case REG_BUILD_ID:   read.value = build_id(); return read;
+    case REG_CTRL:       read.value = ctrl_bits(cfg) | uint32_t(cfg.rtt_max != model.rtt_applied()) << 16; return read;
+    case REG_LINK_CFG:   read.value = link_cfg_bits(cfg); return read;
+    case REG_CREDIT_CFG: read.value = static_cast<uint32_t>(cfg.credit_cap & 0xFF); return read;
+    case REG_IRQ_STATUS: read.value = model.irq_status(); return read;
+    case REG_IRQ_ENABLE: read.value = irq_enable_; return read;
+    case REG_IMG_SEL:    read.value = image_select_; return read;
+    case REG_IMG_DATA:
+    case REG_SLOT:       read.mask = 0; return read;
+    default:             break;
+  }
+
+  const int port = static_cast<int>((address - REG_PORT_BASE) / REG_PORT_SIZE);
+  const uint32_t offset = (address - REG_PORT_BASE) % REG_PORT_SIZE;
+  if (offset == PORT_REG_CTRL) {
+    read.value = port_ctrl_bits(cfg, port);
+  } else if (offset == PORT_REG_QUANTUM) {
+    read.value = quantum_bits(cfg, port);
+  } else if (offset == PORT_REG_STATUS) {
+    read.value = model.port_status_read(port);
+    if ((read.value & 7) != LINK_UP) {
+      read.mask &= ~kStatusLinkBits;
+      read.value &= ~kStatusLinkBits;
+    }
+  } else if (offset == PORT_REG_CREDIT) {
+    read.value = model.credit_read(port);
+  } else {
+    read.value = static_cast<uint32_t>(model.counter(port, static_cast<Event>((offset - PORT_REG_COUNT) / 4)));
+  }
+  return read;
+}
+
+bool Registers::image_in_range(uint32_t select) const {
+  const int input = static_cast<int>(select & 0x3F);
+  const int output = static_cast<int>((select >> 10) & 0x3F);
+  const int tclass = static_cast<int>((select >> 8) & 3);
+  return input < ports_ && output < ports_ && tclass < 4;
+}
+
+uint32_t Registers::image_value(uint32_t select, const Model& model) const {
+  if (!image_in_range(select)) return kImageValid;
+  const int input = static_cast<int>(select & 0x3F);
+  const int output = static_cast<int>((select >> 10) & 0x3F);
+  const int tclass = static_cast<int>((select >> 8) & 3);
+  return kImageValid | static_cast<uint32_t>(model.inflight(input, output, tclass) & 0x1FF) << 16 |
+         static_cast<uint32_t>(model.image(input, output, tclass) & 0x1FF);
+}
+
+void Registers::image_expect(uint32_t value) {
+  if (image_state_ != IMAGE_PENDING) return;
+  if (std::find(image_expected_.begin(), image_expected_.end(), value) == image_expected_.end())
+    image_expected_.push_back(value);
+}
+
+void Registers::image_observe(const Model& model) {
+  if (image_state_ == IMAGE_PENDING) image_expect(image_value(image_select_, model));
+}
+
+// A count that changed while the read was outstanding may also show a state
+// between two slots, so such a read is busy rather than wrong.
+Registers::ImageCheck Registers::image_check(uint32_t seen) {
+  switch (image_state_) {
+    case IMAGE_RESET:
+      return seen == 0 ? IMAGE_RIGHT : IMAGE_WRONG;
+    case IMAGE_DONE:
+      return seen == image_latched_ ? IMAGE_RIGHT : IMAGE_WRONG;
+    case IMAGE_PENDING:
+      break;
+  }
+  if (!(seen & kImageValid)) return IMAGE_WAITING;
+  image_state_ = IMAGE_DONE;
+  image_latched_ = seen;
+  if (std::find(image_expected_.begin(), image_expected_.end(), seen) != image_expected_.end()) return IMAGE_RIGHT;
+  return image_expected_.size() > 1 ? IMAGE_BUSY : IMAGE_WRONG;
+}
 
 }  // namespace lps

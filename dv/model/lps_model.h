@@ -165,6 +165,11 @@ class Model {
   Closed last_closed(int out_port, int tclass) const;
   int egress_seen(int out_port, int tclass) const;     // last egress_fc taken
   int audit(int out_port, int tclass) const;    // lps_audit_state_e value
+
+  // PORT_STATUS and CREDIT as a read in the last stepped slot returns them,
+  // taken where engine A samples its requests (phase 4)
+  uint32_t port_status_read(int port) const;
+  uint32_t credit_read(int out_port) const;
   int counter(int port, Event event) const;     // CNT_* value
   void clear_counter(int port, Event event);
   uint32_t irq_status() const;                  // IRQ_STATUS bits
@@ -179,6 +184,95 @@ class Model {
  private:
   struct Impl;
   std::shared_ptr<Impl> impl_;
+};
+
+// ---------------------------------------------------------------------------
+// Register file as seen from the APB port
+// ---------------------------------------------------------------------------
+enum RegisterAddress : uint32_t {
+  REG_BUILD_ID   = 0x0000,
+  REG_CTRL       = 0x0004,
+  REG_LINK_CFG   = 0x0008,
+  REG_CREDIT_CFG = 0x000C,
+  REG_IRQ_STATUS = 0x0010,
+  REG_IRQ_ENABLE = 0x0014,
+  REG_IMG_SEL    = 0x0018,
+  REG_IMG_DATA   = 0x001C,
+  REG_SLOT       = 0x0020,
+  REG_PORT_BASE  = 0x1000,
+  REG_PORT_SIZE  = 0x0040
+};
+
+enum PortRegister : uint32_t {
+  PORT_REG_CTRL    = 0x00,
+  PORT_REG_STATUS  = 0x04,
+  PORT_REG_QUANTUM = 0x08,
+  PORT_REG_CREDIT  = 0x0C,
+  PORT_REG_COUNT   = 0x10,                      // CNT_CRC, one word per Event
+  PORT_REG_LAST    = 0x30
+};
+
+enum RegisterType : int { REG_UNMAPPED, REG_RW, REG_W1C, REG_RC, REG_RO };
+
+struct RegisterWrite {
+  bool error = false;                           // answered with pslverr
+  bool control = false;                         // cfg holds changed controls
+  ModelConfig cfg;
+  bool irq_enable = false;
+  uint32_t irq_enable_bits = 0;
+  uint32_t irq_clear = 0;                       // IRQ_STATUS bits cleared
+  int counter_port = -1;                        // counter cleared, or -1
+  Event counter_event = EVENT_CRC;
+  bool image_select = false;                    // IMG_SEL written
+  uint32_t image_select_bits = 0;
+  bool image_read = false;                      // a read of the selection starts
+};
+
+struct RegisterValue {
+  uint32_t value = 0;
+  uint32_t mask = 0xFFFFFFFFu;                  // bits that are predicted
+};
+
+class Registers {
+ public:
+  Registers(int ports, int engines);
+
+  RegisterType type(uint32_t address) const;
+  bool port_register(uint32_t address) const;   // mapped, at 0x1000 or above
+  uint32_t build_id() const;
+
+  // A write decoded by its byte strobes against the controls in effect.
+  // apply() then takes the IRQ_ENABLE and IMG_SEL parts.
+  RegisterWrite decode(uint32_t address, uint32_t data, uint32_t strobe, const ModelConfig& cfg) const;
+  void apply(const RegisterWrite& write);
+
+  // Read value from the controls and the model state. PORT_STATUS and CREDIT
+  // give the last stepped slot, IMG_DATA and SLOT are not predicted here.
+  RegisterValue value(uint32_t address, const ModelConfig& cfg, const Model& model) const;
+
+  uint32_t irq_enable() const { return irq_enable_; }
+  uint32_t image_select() const { return image_select_; }
+  bool image_in_range(uint32_t select) const;
+  uint32_t image_value(uint32_t select, const Model& model) const;
+
+  // IMG_DATA. While a read is outstanding, every value the selection held
+  // from the IMG_SEL write on may be returned.
+  enum ImageCheck : int { IMAGE_RIGHT, IMAGE_WAITING, IMAGE_BUSY, IMAGE_WRONG };
+  void image_expect(uint32_t value);
+  void image_observe(const Model& model);
+  ImageCheck image_check(uint32_t seen);        // a valid read ends the wait
+  bool image_pending() const { return image_state_ == IMAGE_PENDING; }
+  const std::vector<uint32_t>& image_expected() const { return image_expected_; }
+
+ private:
+  enum ImageState : int { IMAGE_RESET, IMAGE_PENDING, IMAGE_DONE };
+  int ports_;
+  int engines_;
+  uint32_t irq_enable_ = 0;
+  uint32_t image_select_ = 0;
+  ImageState image_state_ = IMAGE_RESET;
+  std::vector<uint32_t> image_expected_;
+  uint32_t image_latched_ = 0;
 };
 
 }  // namespace lps

@@ -719,6 +719,7 @@ void test_credit() {
   bench.step();
   check(model.credit(1, 0) == 1 && bench.commit_log[309].empty(),
         "return added after engine A sampled");
+  check((model.credit_read(1) & 0xFF) == 0, "CREDIT read in phase 4 is taken before the return is added");
   bench.step();
   const auto& late = bench.commit_log[310];
   check(late.size() == 1 && late[0].engine == 1 && late[0].in_port == 0 && model.credit(1, 0) == 0,
@@ -745,6 +746,8 @@ void test_credit() {
   check(model.audit(1, 1) == 1 && model.credit(1, 1) == 0 &&
             model.counter(0, EVENT_AMBIGUOUS) == 1,
         "ambiguous resolution starts an audit at credit 0");
+  check(((model.credit_read(1) >> 8) & 0xFF) == 1 && (model.port_status_read(1) & 0xF00) == 0,
+        "audit started in the window shows from the next read slot");
   bench.run_until(478);
   check(model.counter(0, EVENT_MISSED) == 1 && model.credit_returns(1, 1) == 1,
         "missed return gathered during the audit");
@@ -1051,6 +1054,83 @@ void test_loaded() {
   check(counters_clear, "loaded run: no error events");
 }
 
+// =============================================================================
+// Register file
+// =============================================================================
+
+void test_registers() {
+  check(Registers(64, 1).build_id() == 0x4C100164 && Registers(64, 2).build_id() == 0x4C100264 &&
+            Registers(8, 1).build_id() == 0x4C100108 && Registers(8, 2).build_id() == 0x4C100208,
+        "BUILD_ID of release 1.0 for every build");
+
+  Registers regs(8, 2);
+  ModelConfig cfg = config(8, 2);
+  Model model(cfg);
+
+  // address map
+  check(regs.type(0x0002) == REG_UNMAPPED && regs.type(0x0024) == REG_UNMAPPED &&
+            regs.type(0x1034) == REG_UNMAPPED && regs.type(0x1200) == REG_UNMAPPED &&
+            regs.type(0x11C0) == REG_RW && regs.type(0x11CC) == REG_RO && regs.type(0x11F0) == REG_RC,
+        "map of an 8-port build");
+
+  // every lane low
+  bool quiet = true;
+  for (uint32_t address : {0x00u, 0x04u, 0x08u, 0x0Cu, 0x10u, 0x14u, 0x18u, 0x1Cu, 0x20u, 0x1000u, 0x1004u,
+                           0x1008u, 0x100Cu, 0x1010u, 0x1030u, 0x11F0u}) {
+    const RegisterWrite write = regs.decode(address, 0xFFFFFFFFu, 0, cfg);
+    quiet &= !write.error && !write.control && !write.irq_enable && write.irq_clear == 0 &&
+             write.counter_port < 0 && !write.image_select && !write.image_read;
+  }
+  check(quiet, "write with every strobe low has no effect at a mapped address");
+  check(regs.decode(0x0024, 0, 0, cfg).error && regs.decode(0x1200, 0, 0, cfg).error,
+        "write with every strobe low at an unmapped address answers pslverr");
+
+  // lanes by register type
+  const RegisterWrite ctrl_low = regs.decode(REG_CTRL, 0x00000000, 0x1, cfg);
+  check(!ctrl_low.error && ctrl_low.control && !ctrl_low.cfg.enable && ctrl_low.cfg.rtt_max == 64,
+        "CTRL lane 0 alone writes enable and keeps R");
+  check(regs.decode(REG_CTRL, 0x00000001, 0x2, cfg).error, "CTRL lane 1 with R of 0 answers pslverr");
+  check(regs.decode(REG_IRQ_STATUS, 0x7, 0xE, cfg).irq_clear == 0 &&
+            regs.decode(REG_IRQ_STATUS, 0x7, 0x1, cfg).irq_clear == 0x7,
+        "IRQ_STATUS clears with lane 0 only");
+  const uint32_t counter = REG_PORT_BASE + 3 * REG_PORT_SIZE + PORT_REG_COUNT + 4;
+  check(regs.decode(counter, 0, 0xC, cfg).counter_port < 0 && regs.decode(counter, 0, 0x2, cfg).counter_port == 3 &&
+            regs.decode(counter, 0, 0x2, cfg).counter_event == EVENT_RANGE,
+        "counter clears with lane 0 or 1");
+  const RegisterWrite quantum = regs.decode(REG_PORT_BASE + PORT_REG_QUANTUM, 0x00000F00, 0x2, cfg);
+  check(quantum.control && quantum.cfg.quantum[0][3] == 15 && quantum.cfg.quantum[0][1] == 1,
+        "QUANTUM lane 1 writes class 3 only");
+
+  // image selection by lanes
+  RegisterWrite select = regs.decode(REG_IMG_SEL, 0x00001D05, 0xF, cfg);
+  regs.apply(select);
+  select = regs.decode(REG_IMG_SEL, 0x0000FF2A, 0x1, cfg);
+  check(select.image_read && select.image_select_bits == 0x00001D2A, "IMG_SEL lane 0 writes the input and starts a read");
+  select = regs.decode(REG_IMG_SEL, 0x00002A00, 0xC, cfg);
+  check(!select.image_read && select.image_select_bits == 0x00001D05, "IMG_SEL lanes 2 and 3 start no read");
+  check(regs.image_in_range(0x00001D05) && !regs.image_in_range(0x00001D08) && !regs.image_in_range(0x00002A01),
+        "selection out of range by input and by output");
+
+  // image read of an out-of-range selection
+  regs.apply(regs.decode(REG_IMG_SEL, 0x00002A01, 0xF, cfg));
+  regs.image_observe(model);
+  check(regs.image_check(0x00000000) == Registers::IMAGE_WAITING &&
+            regs.image_check(0x80000000) == Registers::IMAGE_RIGHT &&
+            regs.image_check(0x80000000) == Registers::IMAGE_RIGHT,
+        "out-of-range read completes with valid and zero counts");
+  regs.apply(regs.decode(REG_IMG_SEL, 0x00000005, 0, cfg));
+  check(regs.image_check(0x80000000) == Registers::IMAGE_RIGHT && regs.image_select() == 0x00002A01,
+        "IMG_SEL with no strobe leaves the selection and IMG_DATA");
+
+  // IQ64 has no credits or audits
+  Bench bench(config(8, 1));
+  bench.attach(1, 8);
+  bench.run_until(200);
+  check(bench.model.link_state(1) == kUp && bench.model.credit_read(1) == 0 &&
+            (bench.model.port_status_read(1) & 0xF00) == 0 && (bench.model.port_status_read(1) & 7) == kUp,
+        "IQ64 reads CREDIT and the audit field as zero");
+}
+
 }  // namespace
 
 // =============================================================================
@@ -1070,6 +1150,7 @@ int main() {
   test_engine_deficits();
   test_sweep();
   test_loaded();
+  test_registers();
   std::printf("model: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
 }
