@@ -31,16 +31,18 @@ void ApbMaster::reset() {
   wait_cycles_ = 0;
 }
 
-void ApbMaster::rising_edge(bool pready, uint32_t prdata, bool pslverr) {
+void ApbMaster::rising_edge(bool pready, uint32_t prdata, bool pslverr, uint64_t time) {
   switch (state_) {
     case kSetup:
       state_ = kAccess;
       pins_.penable = true;
       wait_cycles_ = 0;
+      result_.setup_edge = time;
       break;
     case kAccess:
       if (pready || ++wait_cycles_ > kTimeoutCycles) {
         result_.done = true;
+        result_.ready_edge = time;
         result_.timeout = !pready;
         result_.error = pslverr;
         result_.rdata = prdata;

@@ -22,6 +22,8 @@ struct ApbResult {
   bool error = false;
   bool timeout = false;
   uint32_t rdata = 0;
+  uint64_t setup_edge = 0;        // ps of the pclk edge that samples the setup phase
+  uint64_t ready_edge = 0;        // ps of the pclk edge that samples pready high
 };
 
 class ApbMaster {
@@ -37,8 +39,9 @@ class ApbMaster {
   void reset();
   const ApbResult& result() const { return result_; }
 
-  // Called just before each rising edge of pclk with the slave outputs.
-  void rising_edge(bool pready, uint32_t prdata, bool pslverr);
+  // Called just before each rising edge of pclk with the slave outputs and
+  // the time of the edge.
+  void rising_edge(bool pready, uint32_t prdata, bool pslverr, uint64_t time);
 
   const ApbPins& pins() const { return pins_; }
 

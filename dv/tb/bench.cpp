@@ -28,9 +28,7 @@ constexpr int kVoqs = kPorts * kPorts * kClasses;
 constexpr long kBringUpLimit = 600;
 constexpr int kXbarBits = 7;
 constexpr int kWirePorts = 64;
-constexpr uint32_t kIrqBits = LPS_IRQ_LINK_DOWN_MASK | LPS_IRQ_FORCED_DOWN_MASK | LPS_IRQ_RTT_ERR_MASK;  // port width of every top, lps_test_top included
-// BUILD_ID holds the engine count and the port count in decimal digits
-constexpr uint32_t kBuildId = 0x4C500000u | (kEngines << 8) | ((kPorts / 10) << 4) | (kPorts % 10);
+constexpr uint32_t kIrqBits = LPS_IRQ_LINK_DOWN_MASK | LPS_IRQ_FORCED_DOWN_MASK | LPS_IRQ_RTT_ERR_MASK;
 
 uint32_t quantum_field(const std::array<int, kClasses>& quantum) {
   uint32_t value = 0;
@@ -180,6 +178,8 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
   expected_.xbar = empty_xbar();
   if (spec.check("image")) image_ring_.assign(kRing, std::vector<uint16_t>(kVoqs, 0));
   outputs_used_.assign(kRing, std::vector<uint64_t>(kEngines, 0));
+  port_samples_.assign(kRing, PortSample{});
+  registers_ = std::make_unique<lps::Registers>(kPorts, kEngines);
   marker_slot_.assign(kPorts, -1);
   marker_seq_.assign(kPorts, -1);
   up_slot_.assign(kPorts, -1);
@@ -241,13 +241,17 @@ void Bench::advance() {
 
   // APB outputs are sampled before the edge that ends the access cycle
   if (pclk_edge && !pclk_ && !apb_in_reset_)
-    apb_.rising_edge(top_->pready, top_->prdata, top_->pslverr);
+    apb_.rising_edge(top_->pready, top_->prdata, top_->pslverr, time);
 
   if (clk_edge) {
     clk_ = !clk_;
     top_->clk = clk_;
     next_clk_ += kClkHalf;
     if (clk_) phase_ = (phase_ + 1) % kPhases;
+    if (clk_ && phase_ == 4 && !core_in_reset_ && dut_slot_ >= 0) {
+      PortSample& sample = port_samples_[dut_slot_ % kRing];
+      if (sample.slot == dut_slot_) sample.phase4 = time;
+    }
   }
   if (pclk_edge) {
     pclk_ = !pclk_;
@@ -450,6 +454,8 @@ void Bench::release_core() {
   deferred_ = Deferred{};
   live_.clear();
   inflight_until_.clear();
+  registers_ = std::make_unique<lps::Registers>(kPorts, kEngines);
+  std::fill(port_samples_.begin(), port_samples_.end(), PortSample{});
   for (auto& row : inflight_) std::fill(row.begin(), row.end(), 0);
   if (model_failed_) return;
   try {
@@ -508,74 +514,25 @@ void Bench::configure() {
   writes.emplace_back(LPS_CTRL, LPS_CTRL_ENABLE_MASK | static_cast<uint32_t>(spec_.rtt) << LPS_CTRL_R_SHIFT);
 
   for (const auto& [address, data] : writes) {
+    const lps::RegisterWrite write = registers_->decode(address, data, 0xF, model_cfg_);
     reg_write(address, data);
-    if (address == LPS_IRQ_ENABLE) irq_enable_ = data & kIrqBits;
-    if (model_register(address, data, model_cfg_) && model_) {
+    registers_->apply(write);
+    if (write.irq_enable) irq_enable_ = write.irq_enable_bits;
+    if (write.control && model_) {
+      model_cfg_ = write.cfg;
       model_->set_config(model_cfg_);
       changes_.push_back({dut_slot_ + 1, model_cfg_});
     }
   }
 }
 
-// A CTRL write with R outside 1 to 64 leaves the whole register unchanged.
-// Byte lanes whose strobe is low keep the value of the register.
+// The register model merges the written lanes into the controls, and
+// refuses a CTRL write whose R is out of range.
 bool Bench::model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg, uint32_t strobe) const {
-  uint32_t lanes = 0;
-  for (int k = 0; k < 4; ++k)
-    if ((strobe >> k) & 1) lanes |= 0xFFu << (8 * k);
-  const auto merge = [lanes, data](uint32_t current) { return (current & ~lanes) | (data & lanes); };
-  const uint32_t port_offset = (address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
-  const uint32_t port_index = (address - LPS_PORT_BASE) / LPS_PORT_STRIDE;
-  if (address == LPS_CTRL)
-    data = merge((cfg.enable ? LPS_CTRL_ENABLE_MASK : 0) | static_cast<uint32_t>(cfg.rtt_max) << LPS_CTRL_R_SHIFT);
-  else if (address == LPS_LINK_CFG)
-    data = merge(static_cast<uint32_t>(cfg.up_thresh) << LPS_LINK_CFG_UP_SHIFT |
-                 static_cast<uint32_t>(cfg.down_thresh) << LPS_LINK_CFG_DOWN_SHIFT |
-                 static_cast<uint32_t>(cfg.down_window) << LPS_LINK_CFG_WINDOW_SHIFT);
-  else if (address == LPS_CREDIT_CFG)
-    data = merge(static_cast<uint32_t>(cfg.credit_cap) << LPS_CREDIT_CFG_CAP_SHIFT);
-  else if (address >= LPS_PORT_BASE && port_index < static_cast<uint32_t>(kPorts) && port_offset == LPS_PORT_CTRL)
-    data = merge((cfg.port_enable[port_index] ? LPS_PORT_CTRL_ENABLE_MASK : 0) |
-                 (cfg.force_down[port_index] ? LPS_PORT_CTRL_FORCE_DOWN_MASK : 0));
-  else if (address >= LPS_PORT_BASE && port_index < static_cast<uint32_t>(kPorts) && port_offset == LPS_QUANTUM) {
-    std::array<int, kClasses> quantum{};
-    for (int c = 1; c < kClasses; ++c) quantum[c] = cfg.quantum[port_index][c];
-    data = merge(quantum_field(quantum));
-  }
-
-  if (address == LPS_CTRL) {
-    const int rtt = static_cast<int>(lps_field_get(data, LPS_CTRL_R_MASK, LPS_CTRL_R_SHIFT));
-    if (rtt < 1 || rtt > kRtt) return false;
-    cfg.enable = data & LPS_CTRL_ENABLE_MASK;
-    cfg.rtt_max = rtt;
-    return true;
-  }
-  if (address == LPS_LINK_CFG) {
-    cfg.up_thresh = static_cast<int>(lps_field_get(data, LPS_LINK_CFG_UP_MASK, LPS_LINK_CFG_UP_SHIFT));
-    cfg.down_thresh = static_cast<int>(lps_field_get(data, LPS_LINK_CFG_DOWN_MASK, LPS_LINK_CFG_DOWN_SHIFT));
-    cfg.down_window =
-        static_cast<int>(lps_field_get(data, LPS_LINK_CFG_WINDOW_MASK, LPS_LINK_CFG_WINDOW_SHIFT));
-    return true;
-  }
-  if (address == LPS_CREDIT_CFG) {
-    cfg.credit_cap = static_cast<int>(lps_field_get(data, LPS_CREDIT_CFG_CAP_MASK, LPS_CREDIT_CFG_CAP_SHIFT));
-    return true;
-  }
-  if (address < LPS_PORT_BASE) return false;
-  const uint32_t port = (address - LPS_PORT_BASE) / LPS_PORT_STRIDE;
-  const uint32_t reg = (address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
-  if (port >= static_cast<uint32_t>(kPorts)) return false;
-  if (reg == LPS_PORT_CTRL) {
-    cfg.port_enable[port] = data & LPS_PORT_CTRL_ENABLE_MASK;
-    cfg.force_down[port] = data & LPS_PORT_CTRL_FORCE_DOWN_MASK;
-    return true;
-  }
-  if (reg == LPS_QUANTUM) {
-    for (int c = 1; c < kClasses; ++c)
-      cfg.quantum[port][c] = static_cast<int>(lps_field_get(data, LPS_QUANTUM_CLASS_MASK(c), LPS_QUANTUM_CLASS_SHIFT(c)));
-    return true;
-  }
-  return false;
+  const lps::RegisterWrite write = registers_->decode(address, data, strobe, cfg);
+  if (!write.control) return false;
+  cfg = write.cfg;
+  return true;
 }
 
 bool Bench::wait_links_up(long limit) {
@@ -861,6 +818,8 @@ void Bench::step_model() {
     }
     model_->step(valid, words);
     rtt_applied_ = model_->rtt_applied();
+    record_port_sample();
+    registers_->image_observe(*model_);
     track_commits();
     for (int p = 0; p < kPorts; ++p) {
       expected_.tx_valid[p] = model_->tx_valid(p);
@@ -1062,7 +1021,8 @@ void Bench::observe_sampled(int port, const LinkWord& sampled) {
 
 void Bench::run_until(long tslot) {
   while (traffic_slot() < tslot && !stop_) {
-    if (spec_.check("imgport")) probe_image();
+    if (watching()) watch_read();
+    else if (spec_.check("imgport")) probe_image();
     else advance();
   }
 }
@@ -1102,33 +1062,49 @@ void Bench::case_access(const AccessSpec& access) {
   std::ostringstream where;
   where << (access.write ? "write " : "read ") << hex32(access.address) << " at traffic slot "
         << traffic_slot() << " (slot " << dut_slot_ << ")";
+  if (!access.write && access.from_model) {
+    model_read(access.address, access.mask, where.str(), false);
+    return;
+  }
 
-  lps::ModelConfig cfg = model_cfg_;
-  const bool control = access.write && model_register(access.address, access.data, cfg, access.strobe) && model_;
+  const lps::RegisterWrite write = access.write ? registers_->decode(access.address, access.data, access.strobe, model_cfg_)
+                                                : lps::RegisterWrite{};
+  const bool error_predicted = access.write ? write.error : registers_->type(access.address) == lps::REG_UNMAPPED;
+  if (error_predicted != access.error)
+    fail("register", where.str() + (access.error ? " expects pslverr, which the register model does not predict"
+                                                 : " expects no pslverr, but the register model predicts it"));
+
+  const bool control = write.control && model_;
   if (control) {
     deferred_ = Deferred{};
     deferred_.active = true;
     deferred_.first = dut_slot_;
     deferred_.resolve_at = std::numeric_limits<long>::max();
-    deferred_.cfg = cfg;
+    deferred_.cfg = write.cfg;
     deferred_.address = access.address;
   }
 
   // status registers written through the APB port
   const bool irq_register = access.write && (access.address == LPS_IRQ_ENABLE || access.address == LPS_IRQ_STATUS);
   const std::array<long, 3> irq_before = irq_events();
-  int counter_before = 0;
-  const uint32_t offset = (access.address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
-  const uint32_t port = (access.address - LPS_PORT_BASE) / LPS_PORT_STRIDE;
-  const bool counter = access.write && access.address >= LPS_PORT_BASE && port < static_cast<uint32_t>(kPorts) &&
-                       offset >= LPS_CNT_CRC && offset < LPS_CNT_CRC + 4u * lps::EVENT_COUNT;
-  if (counter && model_)
-    counter_before = model_->counter(static_cast<int>(port), static_cast<lps::Event>((offset - LPS_CNT_CRC) / 4));
+  const bool counter = write.counter_port >= 0;
+  const int counter_before = counter && model_ ? model_->counter(write.counter_port, write.counter_event) : 0;
   if (irq_register) irq_quiet_until_ = std::numeric_limits<long>::max();
+
+  // An image read may return the count from the start of the write on.
+  const uint32_t image_before = write.image_read && model_ ? registers_->image_value(write.image_select_bits, *model_) : 0;
 
   const long start_slot = dut_slot_;
   const ApbResult result = transfer(access.write, access.address, access.data, access.strobe);
-  if ((irq_register || counter) && !result.error && !result.timeout) clear_status(access, irq_before, counter_before);
+  const bool completed = !result.error && !result.timeout;
+  if ((irq_register || counter) && completed) clear_status(write, irq_before, counter_before);
+  if (access.write && completed) {
+    registers_->apply(write);
+    if (write.image_read) {
+      registers_->image_expect(image_before);
+      if (model_) registers_->image_observe(*model_);
+    }
+  }
   if (irq_register) irq_quiet_until_ = dut_slot_ + 1;
   if (result.timeout) fail("register", where.str() + " timed out");
   if (!result.timeout && result.error != access.error)
@@ -1148,8 +1124,8 @@ void Bench::case_access(const AccessSpec& access) {
                           (access.write ? std::string() : std::string(", data ") + hex32(result.rdata)));
 
   if (control) {
-    deferred_.apply = !result.error && !result.timeout;
-    if (deferred_.apply) model_cfg_ = cfg;
+    deferred_.apply = completed;
+    if (deferred_.apply) model_cfg_ = write.cfg;
     deferred_.last = dut_slot_ + 1;
     deferred_.resolve_at = dut_slot_ + 3;
     // Give the write time to show its slot of effect before the next one,
@@ -1406,17 +1382,16 @@ std::array<long, 3> Bench::irq_events() const {
 // A clear lands somewhere in the access, so an event counted during the
 // access may be kept by the block. Such an IRQ_STATUS bit is left free until
 // the next clear, and such counter increments are allowed above the model.
-void Bench::clear_status(const AccessSpec& access, const std::array<long, 3>& irq_events_before,
+void Bench::clear_status(const lps::RegisterWrite& write, const std::array<long, 3>& irq_events_before,
                          int counter_before) {
   if (!model_) return;
   ModelClear clear{dut_slot_, 0, -1, 0};
-  const bool low_lane = access.strobe & 1;
-  if (access.address == LPS_IRQ_ENABLE) {
-    if (low_lane) irq_enable_ = access.data & kIrqBits;
+  if (write.irq_enable) {
+    irq_enable_ = write.irq_enable_bits;
     return;
   }
-  if (access.address == LPS_IRQ_STATUS) {
-    clear.irq_bits = low_lane ? access.data & kIrqBits : 0;
+  if (write.irq_clear) {
+    clear.irq_bits = write.irq_clear;
     const std::array<long, 3> after = irq_events();
     for (int k = 0; k < 3; ++k) {
       const uint32_t bit = 1u << k;
@@ -1426,12 +1401,12 @@ void Bench::clear_status(const AccessSpec& access, const std::array<long, 3>& ir
       else
         irq_free_ &= ~bit;
     }
+  } else if (write.counter_port >= 0) {
+    clear.port = write.counter_port;
+    clear.event = write.counter_event;
+    counter_slack_[clear.port][clear.event] = model_->counter(clear.port, write.counter_event) - counter_before;
   } else {
-    const uint32_t offset = (access.address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
-    clear.port = static_cast<int>((access.address - LPS_PORT_BASE) / LPS_PORT_STRIDE);
-    clear.event = static_cast<int>((offset - LPS_CNT_CRC) / 4);
-    counter_slack_[clear.port][clear.event] =
-        model_->counter(clear.port, static_cast<lps::Event>(clear.event)) - counter_before;
+    return;
   }
   apply_clear(*model_, clear);
   for (Candidate& candidate : live_) apply_clear(*candidate.model, clear);
@@ -1479,6 +1454,206 @@ void Bench::check_irq() {
          << " IRQ_ENABLE " << hex32(irq_enable_);
     fail("irq", text.str());
   }
+}
+
+// =============================================================================
+// Register reads compared with the register model
+// =============================================================================
+
+// PORT_STATUS and CREDIT of every port as each run would have them read in
+// phase 4 of this slot
+void Bench::record_port_sample() {
+  PortSample& sample = port_samples_[dut_slot_ % kRing];
+  sample.slot = dut_slot_;
+  sample.phase4 = 0;
+  sample.values.clear();
+  std::vector<const lps::Model*> runs{model_.get()};
+  for (const Candidate& candidate : live_) runs.push_back(candidate.model.get());
+  for (const lps::Model* run : runs) {
+    std::vector<lps::RegisterValue> values;
+    for (int p = 0; p < kPorts; ++p) {
+      values.push_back(registers_->value(LPS_PORT_REG(p, LPS_PORT_STATUS), model_cfg_, *run));
+      values.push_back(registers_->value(LPS_PORT_REG(p, LPS_CREDIT), model_cfg_, *run));
+    }
+    sample.values.push_back(std::move(values));
+  }
+}
+
+// A port register read is taken in phase 4 of a slot that lies between the
+// pclk edge that samples the setup phase and the one that samples pready.
+// Returns the reason when no such slot holds the value seen.
+std::string Bench::timed_read(uint32_t address, uint32_t seen, uint32_t mask, const ApbResult& result,
+                              long start_slot) {
+  const int port = static_cast<int>((address - LPS_PORT_BASE) / LPS_PORT_STRIDE);
+  const int which = (address - LPS_PORT_BASE) % LPS_PORT_STRIDE == LPS_CREDIT ? 1 : 0;
+  const auto matches = [&](const PortSample& sample) {
+    for (const auto& run : sample.values) {
+      const lps::RegisterValue& value = run[2 * port + which];
+      if ((seen & value.mask & mask) == (value.value & value.mask & mask)) return true;
+    }
+    return false;
+  };
+
+  ++timed_reads_;
+  int slots = 0;
+  int first_match = -1;
+  std::vector<uint32_t> distinct;
+  std::ostringstream inside;
+  for (long slot = std::max(0L, start_slot - 1); slot <= dut_slot_; ++slot) {
+    const PortSample& sample = port_samples_[slot % kRing];
+    if (sample.slot != slot || sample.phase4 == 0) continue;
+    if (sample.phase4 <= result.setup_edge || sample.phase4 + 2 * kClkHalf >= result.ready_edge) continue;
+    const uint32_t value = sample.values.front()[2 * port + which].value;
+    if (std::find(distinct.begin(), distinct.end(), value) == distinct.end()) distinct.push_back(value);
+    inside << ' ' << slot << ':' << hex32(value);
+    if (first_match < 0 && matches(sample)) first_match = slots;
+    ++slots;
+  }
+  if (distinct.size() > 1) ++timed_spread_;
+  if (first_match >= 0) {
+    ++timed_slot_used_[std::min<size_t>(static_cast<size_t>(first_match), timed_slot_used_.size() - 1)];
+    return {};
+  }
+
+  // slots outside the access that would have matched, for the report
+  ++timed_wrong_;
+  std::ostringstream text;
+  if (slots == 0)
+    text << "no phase 4 lies within the access";
+  else
+    text << "returned " << hex32(seen) << ", phase 4 of slots" << inside.str();
+  std::string outside;
+  for (long slot = std::max(0L, start_slot - 8); slot <= dut_slot_; ++slot) {
+    const PortSample& sample = port_samples_[slot % kRing];
+    if (sample.slot == slot && matches(sample)) outside += " " + std::to_string(slot);
+  }
+  text << (outside.empty() ? ", no nearby slot matches" : ", the value of slots" + outside);
+  return text.str();
+}
+
+void Bench::model_read(uint32_t address, uint32_t mask, const std::string& where, bool quiet) {
+  if (!model_) {
+    fail("register", where + " has no model to compare with");
+    return;
+  }
+  if (address == LPS_IMG_DATA) {
+    image_data_read(where);
+    return;
+  }
+  if (address == LPS_SLOT) {
+    fail("register", where + " reads SLOT, which is compared by value");
+    return;
+  }
+
+  const lps::RegisterType kind = registers_->type(address);
+  const bool timed = registers_->port_register(address) && kind == lps::REG_RO;
+  const auto run_values = [&] {
+    std::vector<lps::RegisterValue> values{registers_->value(address, model_cfg_, *model_)};
+    for (const Candidate& candidate : live_) values.push_back(registers_->value(address, model_cfg_, *candidate.model));
+    return values;
+  };
+  std::vector<lps::RegisterValue> accepted = timed ? std::vector<lps::RegisterValue>{} : run_values();
+
+  const long start_slot = dut_slot_;
+  const ApbResult result = transfer(false, address, 0);
+  ++model_reads_;
+  std::string wrong;
+  if (result.timeout) {
+    wrong = "timed out";
+  } else if (result.error != (kind == lps::REG_UNMAPPED)) {
+    wrong = result.error ? "got pslverr" : "completed without pslverr at an unmapped address";
+  } else if (!result.error && timed) {
+    wrong = timed_read(address, result.rdata, mask, result, start_slot);
+  } else if (!result.error && model_) {
+    for (const lps::RegisterValue& value : run_values()) accepted.push_back(value);
+    uint32_t free_bits = 0;
+    if (address == LPS_IRQ_STATUS) free_bits = irq_free_;
+    bool right = false;
+    if (kind == lps::REG_RC) {
+      // a count read between the lowest count before and the highest after
+      const uint32_t offset = (address - LPS_PORT_BASE) % LPS_PORT_STRIDE;
+      const int port = static_cast<int>((address - LPS_PORT_BASE) / LPS_PORT_STRIDE);
+      const int event = static_cast<int>((offset - LPS_CNT_CRC) / 4);
+      uint32_t lowest = accepted.front().value;
+      uint32_t highest = accepted.front().value;
+      for (const lps::RegisterValue& value : accepted) {
+        lowest = std::min(lowest, value.value);
+        highest = std::max(highest, value.value);
+      }
+      highest += static_cast<uint32_t>(counter_slack_[port][event]);
+      right = result.rdata >= lowest && result.rdata <= highest;
+    } else {
+      for (const lps::RegisterValue& value : accepted)
+        right |= (result.rdata & value.mask & mask & ~free_bits) == (value.value & value.mask & mask & ~free_bits);
+    }
+    if (!right) {
+      std::ostringstream text;
+      text << "returned " << hex32(result.rdata) << ", model";
+      for (const lps::RegisterValue& value : accepted) text << ' ' << hex32(value.value) << '/' << hex32(value.mask);
+      wrong = text.str();
+    }
+  }
+
+  if (!wrong.empty()) {
+    ++model_reads_wrong_;
+    fail("register", where + " " + wrong);
+  } else if (!quiet) {
+    figure(where, (result.error ? std::string("pslverr") : "data " + hex32(result.rdata)) + " as the model");
+  }
+}
+
+// IMG_DATA is read again while its valid bit is low and a read is
+// outstanding. Without an outstanding read the first read must be valid.
+void Bench::image_data_read(const std::string& where) {
+  ++image_model_reads_;
+  for (int poll = 0; poll < 8 && !stop_; ++poll) {
+    const ApbResult result = transfer(false, LPS_IMG_DATA, 0);
+    if (result.timeout || result.error) {
+      ++model_reads_wrong_;
+      fail("register", where + (result.timeout ? " timed out" : " got pslverr"));
+      return;
+    }
+    std::ostringstream expected;
+    for (const uint32_t value : registers_->image_expected()) expected << ' ' << hex32(value);
+    switch (registers_->image_check(result.rdata)) {
+      case lps::Registers::IMAGE_WAITING:
+        continue;
+      case lps::Registers::IMAGE_RIGHT:
+        figure(where, "IMG_DATA " + hex32(result.rdata) + " as the model after " + std::to_string(poll + 1) + " reads");
+        return;
+      case lps::Registers::IMAGE_BUSY:
+        ++image_model_busy_;
+        figure(where, "IMG_DATA " + hex32(result.rdata) + ", busy, model" + expected.str());
+        return;
+      case lps::Registers::IMAGE_WRONG:
+        ++model_reads_wrong_;
+        fail("register", where + " IMG_DATA " + hex32(result.rdata) + " after " + std::to_string(poll + 1) +
+                             " reads, model" + (expected.str().empty() ? " unchanged" : expected.str()) +
+                             ", selection " + hex32(registers_->image_select()));
+        return;
+    }
+  }
+  ++model_reads_wrong_;
+  fail("register", where + " IMG_DATA not valid after 8 reads");
+}
+
+bool Bench::watching() const {
+  const long tslot = traffic_slot();
+  return std::any_of(spec_.watches.begin(), spec_.watches.end(),
+                     [tslot](const WatchSpec& watch) { return tslot >= watch.from && tslot < watch.until; });
+}
+
+void Bench::watch_read() {
+  std::vector<uint32_t> addresses;
+  const long tslot = traffic_slot();
+  for (const WatchSpec& watch : spec_.watches)
+    if (tslot >= watch.from && tslot < watch.until)
+      for (int p = watch.ports.first; p <= watch.ports.last; ++p)
+        addresses.push_back(LPS_PORT_REG(p, watch.offset));
+  const uint32_t address = addresses[watch_next_++ % addresses.size()];
+  std::ostringstream where;
+  where << "read " << hex32(address) << " at traffic slot " << tslot << " (slot " << dut_slot_ << ")";
+  model_read(address, 0xFFFFFFFFu, where.str(), true);
 }
 
 // =============================================================================
@@ -1565,13 +1740,18 @@ void Bench::probe_image() {
   probe_cursor_[in_port] = (voq + 1) % voqs;
 
   const long start = dut_slot_;
-  reg_write(LPS_IMG_SEL, static_cast<uint32_t>(in_port) << LPS_IMG_SEL_INPUT_SHIFT |
-                             static_cast<uint32_t>(voq) << LPS_IMG_SEL_VOQ_SHIFT);
+  const uint32_t select = static_cast<uint32_t>(in_port) << LPS_IMG_SEL_INPUT_SHIFT |
+                          static_cast<uint32_t>(voq) << LPS_IMG_SEL_VOQ_SHIFT;
+  const lps::RegisterWrite write = registers_->decode(LPS_IMG_SEL, select, 0xF, model_cfg_);
+  reg_write(LPS_IMG_SEL, select);
+  registers_->apply(write);
   uint32_t data = 0;
   for (int poll = 0; poll < 8 && !stop_; ++poll) {
     data = reg_read(LPS_IMG_DATA);
     if (data & LPS_IMG_DATA_VALID_MASK) break;
   }
+  // this read is judged against the true count below
+  registers_->image_check(data);
   ++image_reads_;
   if (!(data & LPS_IMG_DATA_VALID_MASK)) {
     fail("imgport", "IMG_DATA not valid after 8 reads at slot " + std::to_string(dut_slot_));
@@ -1633,7 +1813,7 @@ bool Bench::drained() const {
 
 void Bench::check_status_registers() {
   const uint32_t build = reg_read(LPS_BUILD_ID);
-  const uint32_t want_build = kBuildId;
+  const uint32_t want_build = registers_->build_id();
   if (build != want_build) fail("status", "BUILD_ID " + hex(build) + " expected " + hex(want_build));
 
   int wrong = 0;
@@ -1778,7 +1958,14 @@ void Bench::check_counters() {
 // hold the model's count of every class, read before or after the access.
 void Bench::check_credit_registers() {
   if (kEngines != 2) {
-    fail("credits", "CREDIT holds credits in CIOQ2 only");
+    int wrong = 0;
+    for (int o = 0; o < kPorts && !stop_; ++o) {
+      const uint32_t value = reg_read(LPS_PORT_REG(o, LPS_CREDIT));
+      if (value == 0) continue;
+      ++wrong;
+      fail("credits", "output " + std::to_string(o) + " CREDIT " + hex32(value) + " in IQ64, expected 0");
+    }
+    figure("credits at the end", wrong == 0 ? "zero as IQ64 requires" : std::to_string(wrong) + " outputs wrong");
     return;
   }
   // The last freed counts reach the block up to one round trip and one class
@@ -1876,6 +2063,21 @@ void Bench::finish_checks() {
     figure("irq pin", std::to_string(irq_high_) + " of " + std::to_string(irq_compared_) + " compared slots high");
     if (irq_compared_ == 0) fail("irq", "the irq pin was never compared");
   }
+
+  if (model_reads_ > 0 || image_model_reads_ > 0) {
+    std::ostringstream text;
+    text << model_reads_ << " compared, " << model_reads_wrong_ << " wrong, " << image_model_reads_
+         << " of IMG_DATA (" << image_model_busy_ << " busy)";
+    figure("register reads, model", text.str());
+  }
+  if (timed_reads_ > 0) {
+    std::ostringstream text;
+    text << timed_reads_ << " compared, " << timed_spread_ << " over slots that differ, " << timed_wrong_
+         << " wrong, matching slot of the access";
+    for (size_t k = 0; k < timed_slot_used_.size(); ++k) text << ' ' << timed_slot_used_[k];
+    figure("port reads in phase 4", text.str());
+  }
+  if (!spec_.watches.empty() && timed_reads_ == 0) fail("register", "no watched register was read");
 
   if (spec_.check("imgport")) {
     std::ostringstream text;

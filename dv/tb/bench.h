@@ -101,11 +101,38 @@ class Bench {
     int event;
   };
   void apply_clear(lps::Model& model, const ModelClear& clear) const;
-  void clear_status(const AccessSpec& access, const std::array<long, 3>& irq_events_before,
+  void clear_status(const lps::RegisterWrite& write, const std::array<long, 3>& irq_events_before,
                     int counter_before);
   std::array<long, 3> irq_events() const;
   void check_irq();
   std::string record_difference(const SlotRecord& expected, const SlotRecord& seen, long slot) const;
+
+  // ---------------------------------------------------------------------------
+  // Register reads compared with the register model
+  // ---------------------------------------------------------------------------
+  struct PortSample {
+    long slot = -1;
+    uint64_t phase4 = 0;                              // ps of the edge that starts phase 4
+    std::vector<std::vector<lps::RegisterValue>> values;  // [run][2 * port + CREDIT]
+  };
+  void model_read(uint32_t address, uint32_t mask, const std::string& where, bool quiet);
+  void image_data_read(const std::string& where);
+  std::string timed_read(uint32_t address, uint32_t seen, uint32_t mask, const ApbResult& result, long start_slot);
+  void record_port_sample();
+  bool watching() const;
+  void watch_read();
+
+  std::unique_ptr<lps::Registers> registers_;
+  std::vector<PortSample> port_samples_;              // [slot % kRing]
+  size_t watch_next_ = 0;
+  long timed_reads_ = 0;
+  long timed_spread_ = 0;                             // reads whose slots held different values
+  long timed_wrong_ = 0;
+  std::array<long, 8> timed_slot_used_{};             // matching slot, counted from the first of the access
+  long model_reads_ = 0;
+  long model_reads_wrong_ = 0;
+  long image_model_reads_ = 0;
+  long image_model_busy_ = 0;
 
   // ---------------------------------------------------------------------------
   // Image read port

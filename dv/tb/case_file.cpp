@@ -381,7 +381,11 @@ CaseSpec load_case(const std::string& path) {
       access.write = key != "read";
       if (key != "config") access.at = line.integer();
       access.address = line.address();
-      access.data = static_cast<uint32_t>(line.integer());
+      const std::string value = line.word();
+      if (value == "model" && key == "read")
+        access.from_model = true;
+      else
+        access.data = static_cast<uint32_t>(line.to_integer(value));
       while (line.more()) {
         const std::string option = line.word();
         if (option == "error") access.error = true;
@@ -390,6 +394,17 @@ CaseSpec load_case(const std::string& path) {
         else line.fail("unknown access option " + option);
       }
       spec.accesses.push_back(access);
+    } else if (key == "watch") {
+      WatchSpec watch;
+      const std::string name = line.word();
+      const auto found = kPortRegisters.find(name);
+      if (found == kPortRegisters.end()) line.fail("watch takes a port register, not " + name);
+      watch.offset = found->second;
+      watch.ports = line.ports();
+      watch.from = line.integer();
+      watch.until = line.integer();
+      if (watch.until <= watch.from) line.fail("watch ends before it starts");
+      spec.watches.push_back(watch);
     } else if (key == "force") {
       const PortRange ports = line.ports();
       const long at = line.integer();

@@ -101,6 +101,15 @@ struct AccessSpec {
   uint32_t mask = 0xFFFFFFFFu;    // read compare mask
   uint32_t strobe = 0xF;          // write byte lanes
   bool error = false;             // pslverr expected
+  bool from_model = false;        // read compared with the register model
+};
+
+// One port register of every listed port read in turn during traffic
+struct WatchSpec {
+  uint32_t offset = 0;
+  PortRange ports;
+  long from = 0;
+  long until = 0;
 };
 
 // A reset of one domain, asserted while an access waits for the core when
@@ -136,6 +145,7 @@ struct CaseSpec {
   std::vector<InjectSpec> injections;
   std::vector<ResetSpec> resets;
   std::vector<AccessSpec> accesses;
+  std::vector<WatchSpec> watches;
   int rtt = 64;                   // R written at configuration
   PortRange down{0, -1};          // ports expected never to come up
 
