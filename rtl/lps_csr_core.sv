@@ -27,6 +27,7 @@ module lps_csr_core
     input  lps_port_events_t [      P-1:0]                      port_events,
     input  logic                                                rtt_pending,
     input  logic             [ SLOT_W-1:0]                      slot,
+    input  logic             [PHASE_W-1:0]                      phase,
     input  logic             [      P-1:0][C-1:0][CREDIT_W-1:0] credit,
     output lps_img_rd_req_t                                     img_rd_req,
     input  lps_img_rd_rsp_t                                     img_rd_rsp
@@ -91,6 +92,9 @@ module lps_csr_core
   access_state_e access_state;
   logic          request_seen;
   logic          execute;
+  logic          port_read;
+  logic          sample_cycle;
+  logic          select_done;
 
   lps_sync #(
       .WIDTH (1),
@@ -109,7 +113,7 @@ module lps_csr_core
     end else begin
       case (access_state)
         ACCESS_IDLE:   if (request_seen) access_state <= ACCESS_SELECT;
-        ACCESS_SELECT: access_state <= ACCESS_EXECUTE;
+        ACCESS_SELECT: if (select_done) access_state <= ACCESS_EXECUTE;
         ACCESS_EXECUTE: begin
           access_state <= ACCESS_DONE;
           ack          <= 1'b1;
@@ -126,6 +130,18 @@ module lps_csr_core
   end
 
   assign execute = (access_state == ACCESS_EXECUTE);
+
+  // Port registers are read in the phase in which engine A samples its
+  // requests, so that CREDIT and the audit bits match what that sampling saw.
+  assign select_done = !port_read || sample_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_cycle <= (PHASE_W'(0) == PH_SAMPLE_A);
+    end else begin
+      sample_cycle <= (phase + PHASE_W'(1) == PH_SAMPLE_A);
+    end
+  end
 
   // ===========================================================================
   // Address decode
@@ -152,6 +168,7 @@ module lps_csr_core
   assign global_hit = aligned && (region == REGION_GLOBAL) && (global_word <= WORD_SLOT);
   assign port_hit    = aligned && (region == REGION_PORT) && (32'(port_field) < P)
                        && (port_word <= WORD_COUNT_LAST);
+  assign port_read = port_hit && !access_write;
 
   // CTRL.R range
   logic [RTT_W-1:0] ctrl_rtt;
@@ -170,6 +187,7 @@ module lps_csr_core
   logic write_irq_status;
   logic write_irq_enable;
   logic write_img_sel;
+  logic write_low_lanes;
 
   assign write_global     = execute && access_write && global_hit;
   assign write_port       = execute && access_write && port_hit;
@@ -179,6 +197,7 @@ module lps_csr_core
   assign write_irq_status = write_global && (global_word == WORD_IRQ_STATUS);
   assign write_irq_enable = write_global && (global_word == WORD_IRQ_ENABLE);
   assign write_img_sel    = write_global && (global_word == WORD_IMG_SEL);
+  assign write_low_lanes  = access_strb[0] || access_strb[1];
 
   // ===========================================================================
   // Global controls
@@ -253,9 +272,16 @@ module lps_csr_core
   logic [COUNT_W-1:0] img_image;
   logic [COUNT_W-1:0] img_inflight;
   logic               img_issue;
+  logic               img_sel_inside;
+  logic               img_outside;
   logic [       31:0] img_sel_word;
 
   assign img_sel_word = {16'd0, img_sel_voq, 2'd0, img_sel_port};
+
+  // A selection outside the build still goes to the image, which answers it
+  // in order, and its counts are replaced by zero here.
+  assign img_sel_inside = (32'(img_sel_port) < P) && (32'(img_sel_voq[CLASS_W+:PORT_W]) < P)
+                          && (32'(img_sel_voq[CLASS_W-1:0]) < C);
 
   // Only one read is outstanding at the image. A selection written while a
   // read is in flight waits for that read to return and discards its data.
@@ -268,6 +294,7 @@ module lps_csr_core
       img_start    <= 1'b0;
       img_busy     <= 1'b0;
       img_valid    <= 1'b0;
+      img_outside  <= 1'b0;
       img_image    <= '0;
       img_inflight <= '0;
       img_rd_req   <= '0;
@@ -275,7 +302,7 @@ module lps_csr_core
       if (write_img_sel && access_strb[0]) img_sel_port <= access_wdata[PORT_W-1:0];
       if (write_img_sel && access_strb[1]) img_sel_voq <= access_wdata[8+:VOQ_W];
 
-      if (write_img_sel) begin
+      if (write_img_sel && write_low_lanes) begin
         img_start <= 1'b1;
       end else if (img_issue) begin
         img_start <= 1'b0;
@@ -287,12 +314,14 @@ module lps_csr_core
         img_busy <= 1'b0;
       end
 
-      if (write_img_sel) begin
+      if (img_issue) img_outside <= !img_sel_inside;
+
+      if (write_img_sel && write_low_lanes) begin
         img_valid <= 1'b0;
       end else if (img_rd_rsp.valid && !img_start) begin
         img_valid    <= 1'b1;
-        img_image    <= img_rd_rsp.image;
-        img_inflight <= img_rd_rsp.inflight;
+        img_image    <= img_outside ? '0 : img_rd_rsp.image;
+        img_inflight <= img_outside ? '0 : img_rd_rsp.inflight;
       end
 
       img_rd_req.valid   <= img_issue;
@@ -362,7 +391,7 @@ module lps_csr_core
     assign event_hit = event_bits(port_events[p]) & EVENT_MASK;
 
     for (genvar k = 0; k < EVENTS; k++) begin : g_count
-      assign count_clear[p][k] = write_port && (32'(port_field) == p)
+      assign count_clear[p][k] = write_port && write_low_lanes && (32'(port_field) == p)
                         && (port_word == WORD_COUNT_FIRST + 4'(k));
 
       // a clear and an event in the same cycle leave a count of one
@@ -483,6 +512,12 @@ module lps_csr_core
   a_ctrl_rtt_range :
   assert property (disable iff (!rst_n)
     global_cfg.rtt_max != '0 && 32'(global_cfg.rtt_max) <= CFG.max_rtt);
+
+  a_sample_cycle :
+  assert property (disable iff (!rst_n) sample_cycle == (phase == PH_SAMPLE_A));
+
+  a_port_read_in_sample_phase :
+  assert property (disable iff (!rst_n) (execute && port_read) |-> $past(phase == PH_SAMPLE_A));
 
   a_img_request_single :
   assert property (disable iff (!rst_n) img_rd_req.valid |=> !img_rd_req.valid);

@@ -318,6 +318,7 @@ module lps_top
       .port_events(port_events),
       .rtt_pending(rtt_pending),
       .slot       (slot),
+      .phase      (phase),
       .credit     (credit),
       .img_rd_req (img_rd_req),
       .img_rd_rsp (img_rd_rsp)

@@ -82,6 +82,10 @@ extern "C" {
 #define LPS_IMG_SEL_INPUT_MASK          0x0000003Fu
 #define LPS_IMG_SEL_VOQ_SHIFT           8u
 #define LPS_IMG_SEL_VOQ_MASK            0x0000FF00u
+#define LPS_IMG_SEL_CLASS_SHIFT         8u
+#define LPS_IMG_SEL_CLASS_MASK          0x00000300u
+#define LPS_IMG_SEL_OUTPUT_SHIFT        10u
+#define LPS_IMG_SEL_OUTPUT_MASK         0x0000FC00u
 
 #define LPS_IMG_DATA_I_SHIFT            0u
 #define LPS_IMG_DATA_I_MASK             0x000001FFu
@@ -175,7 +179,8 @@ static inline void lps_irq_clear(volatile uint32_t *base, uint32_t bits)
   lps_write(base, LPS_IRQ_STATUS, bits);
 }
 
-/* The read starts on the write of IMG_SEL and IMG_DATA is polled for valid. */
+/* The read starts on the write of IMG_SEL and IMG_DATA is polled for valid.
+ * A selection outside the build reads as valid with zero counts. */
 static inline void lps_image_select(volatile uint32_t *base, uint32_t input, uint32_t voq)
 {
   lps_write(base, LPS_IMG_SEL,

@@ -85,28 +85,29 @@ module csr_tb #(
   // Block under test
   // ===========================================================================
 
-  logic                                               rst_n;
-  logic                                               presetn;
-  logic                                               psel;
-  logic                                               penable;
-  logic                                               pwrite;
-  logic             [      13:0]                      paddr;
-  logic             [      31:0]                      pwdata;
-  logic             [       3:0]                      pstrb;
-  logic             [       2:0]                      pprot;
-  logic             [      31:0]                      prdata;
-  logic                                               pready;
-  logic                                               pslverr;
-  logic                                               irq;
-  lps_global_cfg_t                                    global_cfg;
-  lps_port_cfg_t    [     P-1:0]                      port_cfg;
-  lps_port_status_t [     P-1:0]                      port_status;
-  lps_port_events_t [     P-1:0]                      port_events;
-  logic                                               rtt_pending;
-  logic             [SLOT_W-1:0]                      slot;
-  logic             [     P-1:0][C-1:0][CREDIT_W-1:0] credit;
-  lps_img_rd_req_t                                    img_rd_req;
-  lps_img_rd_rsp_t                                    img_rd_rsp;
+  logic                                                rst_n;
+  logic                                                presetn;
+  logic                                                psel;
+  logic                                                penable;
+  logic                                                pwrite;
+  logic             [       13:0]                      paddr;
+  logic             [       31:0]                      pwdata;
+  logic             [        3:0]                      pstrb;
+  logic             [        2:0]                      pprot;
+  logic             [       31:0]                      prdata;
+  logic                                                pready;
+  logic                                                pslverr;
+  logic                                                irq;
+  lps_global_cfg_t                                     global_cfg;
+  lps_port_cfg_t    [      P-1:0]                      port_cfg;
+  lps_port_status_t [      P-1:0]                      port_status;
+  lps_port_events_t [      P-1:0]                      port_events;
+  logic                                                rtt_pending;
+  logic             [ SLOT_W-1:0]                      slot;
+  logic             [PHASE_W-1:0]                      phase;
+  logic             [      P-1:0][C-1:0][CREDIT_W-1:0] credit;
+  lps_img_rd_req_t                                     img_rd_req;
+  lps_img_rd_rsp_t                                     img_rd_rsp;
 
   lps_csr #(
       .CFG(CFG)
@@ -132,10 +133,24 @@ module csr_tb #(
       .port_events(port_events),
       .rtt_pending(rtt_pending),
       .slot       (slot),
+      .phase      (phase),
       .credit     (credit),
       .img_rd_req (img_rd_req),
       .img_rd_rsp (img_rd_rsp)
   );
+
+  // same reset and count as the slot timer of the top level
+  logic [4:0] slot_tag;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase    <= '0;
+      slot_tag <= '0;
+    end else begin
+      phase <= phase + 1'b1;
+      if (phase == PHASE_W'(SLOT_CYCLES - 1)) slot_tag <= slot_tag + 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Checks and random numbers
@@ -340,16 +355,19 @@ module csr_tb #(
 
   lps_img_rd_req_t image_request;
   int unsigned     image_reads;
+  logic            image_hold;
 
   initial begin
     img_rd_rsp  = '0;
     image_reads = 0;
+    image_hold  = 1'b0;
     forever begin
       @(posedge clk);
       if (rst_n && img_rd_req.valid) begin
         image_request = img_rd_req;
         image_reads++;
         repeat (1 + random_below(12)) @(posedge clk);
+        while (image_hold) @(posedge clk);
         img_rd_rsp.valid    <= 1'b1;
         img_rd_rsp.image    <= image_of(image_request);
         img_rd_rsp.inflight <= inflight_of(image_request);
@@ -608,11 +626,312 @@ module csr_tb #(
         polls++;
       end while (!read_data[31] && polls < 50);
       check("IMG_DATA valid", 32'(read_data[31]), 1);
-      check("IMG_DATA", read_data, {1'b1, 6'd0, inflight_of(request), 7'd0, image_of(request)});
+      check("IMG_DATA", read_data, image_expected(expected_img_sel));
       check("image request port", 32'(image_request.in_port), 32'(request.in_port));
       check("image request VOQ", 32'(image_request.voq), 32'(request.voq));
       read_check(ADDR_IMG_SEL, expected_img_sel);
     end
+  endtask
+
+  // ===========================================================================
+  // Byte strobes
+  // ===========================================================================
+
+  function automatic logic [31:0] lane_mask(input logic [3:0] lanes);
+    logic [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b+:8] = {8{lanes[b]}};
+    return mask;
+  endfunction
+
+  task automatic strobe_write(input logic [13:0] addr, input logic [31:0] value,
+                              input logic [3:0] lanes);
+    apb_access(1'b1, addr, value, lanes);
+    check($sformatf("write %h strobes %b pslverr", addr, lanes), 32'(access_err), 0);
+  endtask
+
+  task automatic raise_irq_status();
+    pulse_events(random_below(P), COUNT_LINK_DOWN, 1);
+    pulse_events(random_below(P), COUNT_FORCED, 1);
+    pulse_events(random_below(P), COUNT_RTT_ERR, 1);
+    wait_irq_settle();
+    read_check(ADDR_IRQ_STATUS, IRQ_MASK);
+  endtask
+
+  // every register written with all strobes low
+  task automatic test_strobes_all_low();
+    int unsigned reads_before;
+
+    for (int p = 0; p < P; p++) pulse_events(p, random_below(COUNTERS), 1 + random_below(4));
+    raise_irq_status();
+    write_reg(ADDR_IMG_SEL, 32'h0000_1A03);
+    expected_img_sel = 32'h0000_1A03;
+    repeat (40) @(posedge clk);
+    @(posedge pclk);
+    reads_before = image_reads;
+
+    strobe_write(ADDR_CTRL, 32'h0000_0001, 4'b0000);
+    strobe_write(ADDR_LINK_CFG, random32(), 4'b0000);
+    strobe_write(ADDR_CREDIT_CFG, random32(), 4'b0000);
+    strobe_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF, 4'b0000);
+    strobe_write(ADDR_IRQ_ENABLE, 32'hFFFF_FFFF, 4'b0000);
+    strobe_write(ADDR_IMG_SEL, random32(), 4'b0000);
+    strobe_write(ADDR_BUILD_ID, random32(), 4'b0000);
+    strobe_write(ADDR_IMG_DATA, random32(), 4'b0000);
+    strobe_write(ADDR_SLOT, random32(), 4'b0000);
+    for (int p = 0; p < P; p++) begin
+      strobe_write(port_addr(p, OFFSET_PORT_CTRL), random32(), 4'b0000);
+      strobe_write(port_addr(p, OFFSET_PORT_STATUS), random32(), 4'b0000);
+      strobe_write(port_addr(p, OFFSET_QUANTUM), random32(), 4'b0000);
+      strobe_write(port_addr(p, OFFSET_CREDIT), random32(), 4'b0000);
+      for (int k = 0; k < COUNTERS; k++) strobe_write(count_addr(p, k), random32(), 4'b0000);
+    end
+    apb_access(1'b1, 14'h0024, random32(), 4'b0000);
+    check("all-low write unmapped pslverr", 32'(access_err), 1);
+
+    repeat (40) @(posedge clk);
+    @(posedge pclk);
+    check("all-low write starts no image read", image_reads, reads_before);
+    read_check(ADDR_IRQ_STATUS, IRQ_MASK);
+    read_check(ADDR_IMG_DATA, image_word(expected_img_sel));
+    check_all_registers("all-low write");
+
+    write_reg(ADDR_IRQ_STATUS, IRQ_MASK);
+    read_check(ADDR_IRQ_STATUS, '0);
+  endtask
+
+  // RW fields, W1C bits and counters with some lanes low
+  task automatic test_strobes_partial();
+    logic        [31:0] value;
+    logic        [31:0] mask;
+    int unsigned        port;
+    int unsigned        counter;
+
+    for (int lanes = 1; lanes < 16; lanes++) begin
+      mask = lane_mask(4'(lanes));
+      port = random_below(P);
+
+      value = random32();
+      value[14:8] = 7'(1 + random_below(CFG.max_rtt));
+      strobe_write(ADDR_CTRL, value, 4'(lanes));
+      expected_ctrl = (expected_ctrl & ~mask) | (value & mask & CTRL_MASK);
+
+      value = random32();
+      strobe_write(ADDR_CREDIT_CFG, value, 4'(lanes));
+      expected_credit_cfg = (expected_credit_cfg & ~mask) | (value & mask & CREDIT_CFG_MASK);
+
+      value = random32();
+      strobe_write(ADDR_IRQ_ENABLE, value, 4'(lanes));
+      expected_irq_enable = (expected_irq_enable & ~mask) | (value & mask & IRQ_MASK);
+
+      value = random32();
+      strobe_write(port_addr(port, OFFSET_PORT_CTRL), value, 4'(lanes));
+      expected_port_ctrl[port] = (expected_port_ctrl[port] & ~mask) |
+          (value & mask & PORT_CTRL_MASK);
+
+      read_check(ADDR_CTRL, expected_ctrl | {15'd0, rtt_pending, 16'd0});
+      read_check(ADDR_CREDIT_CFG, expected_credit_cfg);
+      read_check(ADDR_IRQ_ENABLE, expected_irq_enable);
+      read_check(port_addr(port, OFFSET_PORT_CTRL), expected_port_ctrl[port]);
+      check_core_outputs($sformatf("strobes %b", 4'(lanes)));
+
+      // R of zero, an error only when its lane is written
+      value = random32();
+      value[14:8] = 7'd0;
+      apb_access(1'b1, ADDR_CTRL, value, 4'(lanes));
+      check($sformatf("CTRL R 0 strobes %b pslverr", 4'(lanes)), 32'(access_err), 32'(lanes[1]));
+      if (!lanes[1]) expected_ctrl = (expected_ctrl & ~mask) | (value & mask & CTRL_MASK);
+      read_check(ADDR_CTRL, expected_ctrl | {15'd0, rtt_pending, 16'd0});
+
+      // W1C
+      raise_irq_status();
+      strobe_write(ADDR_IRQ_STATUS, 32'hFFFF_FFFF, 4'(lanes));
+      read_check(ADDR_IRQ_STATUS, lanes[0] ? '0 : IRQ_MASK);
+      write_reg(ADDR_IRQ_STATUS, IRQ_MASK);
+
+      // RC
+      counter = random_below(COUNTERS);
+      pulse_events(port, counter, 1 + random_below(6));
+      repeat (4) @(posedge clk);
+      @(posedge pclk);
+      strobe_write(count_addr(port, counter), random32(), 4'(lanes));
+      if (lanes[0] || lanes[1]) expected_count[port][counter] = 0;
+      read_check(count_addr(port, counter), expected_count[port][counter]);
+    end
+    check_all_registers("partial writes");
+  endtask
+
+  // ===========================================================================
+  // Image selection edges
+  // ===========================================================================
+
+  function automatic logic [31:0] image_word(input logic [31:0] selection);
+    lps_img_rd_req_t request;
+    request         = '0;
+    request.in_port = selection[5:0];
+    request.voq     = selection[15:8];
+    return {1'b1, 6'd0, inflight_of(request), 7'd0, image_of(request)};
+  endfunction
+
+  // zero counts outside the build
+  function automatic logic [31:0] image_expected(input logic [31:0] selection);
+    if (32'(selection[5:0]) >= P || 32'(selection[15:10]) >= P || 32'(selection[9:8]) >= C) begin
+      return 32'h8000_0000;
+    end
+    return image_word(selection);
+  endfunction
+
+  function automatic logic [31:0] random_selection();
+    return {16'd0, 6'(random_below(P)), 2'(random_below(C)), 2'd0, 6'(random_below(P))};
+  endfunction
+
+  task automatic image_wait(input string name, input logic [31:0] expected);
+    int unsigned polls;
+    polls = 0;
+    do begin
+      apb_access(1'b0, ADDR_IMG_DATA, '0, 4'b0000);
+      polls++;
+    end while (!read_data[31] && polls < 50);
+    check({name, " IMG_DATA"}, read_data, expected);
+  endtask
+
+  task automatic test_image_edges();
+    logic        [31:0] selection;
+    logic        [31:0] value;
+    logic        [31:0] mask;
+    int unsigned        reads_before;
+
+    // valid low until the read returns
+    selection  = random_selection();
+    image_hold = 1'b1;
+    write_reg(ADDR_IMG_SEL, selection);
+    repeat (20) @(posedge clk);
+    @(posedge pclk);
+    apb_access(1'b0, ADDR_IMG_DATA, '0, 4'b0000);
+    check("IMG_DATA valid while the read is held", 32'(read_data[31]), 0);
+    image_hold = 1'b0;
+    image_wait("held read", image_word(selection));
+
+    // The testbench image answers with counts for any selection, so the zero
+    // counts of a selection outside the build come from the block.
+    for (int n = 0; n < 6; n++) begin
+      selection = random_selection();
+      if (n % 3 != 1) selection[5:0] = 6'(P + random_below(64 - P));
+      if (n % 3 != 0) selection[15:10] = 6'(P + random_below(64 - P));
+      reads_before = image_reads;
+      write_reg(ADDR_IMG_SEL, selection);
+      image_wait($sformatf("outside %h", selection), 32'h8000_0000);
+      check("outside read reaches the image", image_reads, reads_before + 1);
+      read_check(ADDR_IMG_SEL, selection);
+    end
+
+    // lanes 0 and 1 start a read of the merged selection
+    selection = random_selection();
+    write_reg(ADDR_IMG_SEL, selection);
+    image_wait("full selection", image_word(selection));
+    for (int lanes = 1; lanes < 16; lanes++) begin
+      mask         = lane_mask(4'(lanes));
+      value        = random_selection() | {16'(random32()), 16'd0};
+      reads_before = image_reads;
+      strobe_write(ADDR_IMG_SEL, value, 4'(lanes));
+      selection = (selection & ~mask) | (value & mask & IMG_SEL_MASK);
+      read_check(ADDR_IMG_SEL, selection);
+      if (lanes[0] || lanes[1]) begin
+        image_wait($sformatf("strobes %b", 4'(lanes)), image_word(selection));
+        check("partial selection starts one read", image_reads, reads_before + 1);
+      end else begin
+        repeat (40) @(posedge clk);
+        @(posedge pclk);
+        check("upper lanes start no read", image_reads, reads_before);
+        read_check(ADDR_IMG_DATA, image_word(selection));
+      end
+    end
+    expected_img_sel = selection;
+  endtask
+
+  // ===========================================================================
+  // Port read timing
+  // ===========================================================================
+
+  // CREDIT and PORT_STATUS change in every core cycle. Each CREDIT byte holds
+  // the phase of its cycle and a slot tag, so a read shows when it was taken.
+  logic churn;
+
+  function automatic logic [CREDIT_W-1:0] churn_credit(
+      input int unsigned port, input int unsigned tclass, input logic [4:0] tag,
+      input logic [PHASE_W-1:0] at_phase);
+    return {5'(tag + 5'(port) + 5'(3 * tclass)), at_phase};
+  endfunction
+
+  task automatic churn_core_inputs();
+    logic [PHASE_W-1:0] next_phase;
+    logic [        4:0] next_tag;
+    while (churn) begin
+      @(posedge clk);
+      next_phase = phase + 1'b1;
+      next_tag   = (phase == PHASE_W'(SLOT_CYCLES - 1)) ? slot_tag + 1'b1 : slot_tag;
+      for (int p = 0; p < P; p++) begin
+        port_status[p] <= '{
+            state: lps_link_state_e'(p % 5),
+            suspect: 1'b0,
+            rtt: 7'(next_tag),
+            delay: 6'(p),
+            xoff: 1'b0,
+            audit: 4'(next_phase)
+        };
+        for (int c = 0; c < C; c++) credit[p][c] <= churn_credit(p, c, next_tag, next_phase);
+      end
+    end
+  endtask
+
+  function automatic logic tag_inside(input logic [4:0] tag, input logic [4:0] first,
+                                      input logic [4:0] last);
+    return 5'(tag - first) <= 5'(last - first);
+  endfunction
+
+  task automatic test_port_read_phase();
+    logic        [4:0] first;
+    logic        [4:0] last;
+    logic        [4:0] tag;
+    logic              good;
+    int unsigned       port;
+
+    churn = 1'b1;
+    fork
+      churn_core_inputs();
+    join_none
+    repeat (2) @(posedge clk);
+    @(posedge pclk);
+
+    for (int n = 0; n < 24; n++) begin
+      port  = random_below(P);
+      first = slot_tag;
+      apb_access(1'b0, port_addr(port, OFFSET_CREDIT), '0, 4'b0000);
+      last = slot_tag;
+      check("churn CREDIT pslverr", 32'(access_err), 0);
+      tag  = read_data[7:3] - 5'(port);
+      good = tag_inside(tag, first, last);
+      for (int c = 0; c < C; c++) begin
+        good &= read_data[8*c+:8] == churn_credit(port, c, tag, PH_SAMPLE_A);
+      end
+      check($sformatf("CREDIT %0d in phase 4 of a slot of the access (%h)", port, read_data),
+            32'(good), 1);
+
+      first = slot_tag;
+      apb_access(1'b0, port_addr(port, OFFSET_PORT_STATUS), '0, 4'b0000);
+      last = slot_tag;
+      check("churn PORT_STATUS audit", 32'(read_data[11:8]), 32'(PH_SAMPLE_A));
+      check("churn PORT_STATUS slot", 32'(tag_inside(5'(read_data[22:16]), first, last)), 1);
+      check("churn PORT_STATUS fixed fields", read_data & 32'h3F00_0007, {
+            2'd0, 6'(port), 21'd0, 3'(port % 5)});
+      if (n % 4 == 0) begin
+        read_check(ADDR_SLOT, 32'(slot));
+        read_check(port_addr(port, OFFSET_QUANTUM), expected_quantum[port]);
+      end
+    end
+
+    churn = 1'b0;
+    repeat (2) @(posedge clk);
+    check_all_registers("after churn");
   endtask
 
   task automatic test_unmapped();
@@ -836,6 +1155,7 @@ module csr_tb #(
     credit      = '0;
     rtt_pending = 1'b0;
     slot        = '0;
+    churn       = 1'b0;
     paddr       = '0;
     pwdata      = '0;
     pprot       = '0;
@@ -851,6 +1171,10 @@ module csr_tb #(
       test_counters();
       test_interrupts();
       test_image_read();
+      test_strobes_all_low();
+      test_strobes_partial();
+      test_image_edges();
+      test_port_read_phase();
       test_unmapped();
       test_core_reset_mid_access();
       test_core_reset_waiting_access();
