@@ -8,6 +8,12 @@ package lps_pkg;
   // Configuration
   // ===========================================================================
 
+  // release fields of BUILD_ID, above the engine count and the port count
+  localparam logic [7:0] BUILD_TAG = 8'h4C;
+  localparam logic [3:0] VERSION_MAJOR = 4'd1;
+  localparam logic [3:0] VERSION_MINOR = 4'd0;
+  localparam logic [15:0] RELEASE_ID = {BUILD_TAG, VERSION_MAJOR, VERSION_MINOR};
+
   typedef struct packed {
     int unsigned ports;           // crossbar ports, also inputs and outputs
     int unsigned classes;         // traffic classes, class 0 is strict
@@ -29,7 +35,7 @@ package lps_pkg;
       xbar_rows: 128,
       max_rtt: 64,
       op_queue_words: 8,
-      build_id: 32'h4C50_0164
+      build_id: {RELEASE_ID, 16'h0164}
   };
 
   localparam lps_cfg_t LPS_CFG_CIOQ2 = '{
@@ -41,7 +47,7 @@ package lps_pkg;
       xbar_rows: 128,
       max_rtt: 64,
       op_queue_words: 8,
-      build_id: 32'h4C50_0264
+      build_id: {RELEASE_ID, 16'h0264}
   };
 
   // test configurations of the same RTL, not shipped
@@ -54,7 +60,7 @@ package lps_pkg;
       xbar_rows: 128,
       max_rtt: 64,
       op_queue_words: 8,
-      build_id: 32'h4C50_0108
+      build_id: {RELEASE_ID, 16'h0108}
   };
 
   localparam lps_cfg_t LPS_CFG_CIOQ8 = '{
@@ -66,7 +72,7 @@ package lps_pkg;
       xbar_rows: 128,
       max_rtt: 64,
       op_queue_words: 8,
-      build_id: 32'h4C50_0208
+      build_id: {RELEASE_ID, 16'h0208}
   };
 
   localparam lps_cfg_t LPS_CFG_FORMAL = '{
@@ -78,7 +84,7 @@ package lps_pkg;
       xbar_rows: 128,
       max_rtt: 64,
       op_queue_words: 8,
-      build_id: 32'h4C50_0004
+      build_id: {RELEASE_ID, 16'h0104}
   };
 
   // ===========================================================================

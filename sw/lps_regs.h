@@ -52,6 +52,22 @@ extern "C" {
  * Fields, as shift and mask in place
  * -------------------------------------------------------------------------- */
 
+#define LPS_BUILD_ID_TAG_SHIFT          24u
+#define LPS_BUILD_ID_TAG_MASK           0xFF000000u
+#define LPS_BUILD_ID_MAJOR_SHIFT        20u
+#define LPS_BUILD_ID_MAJOR_MASK         0x00F00000u
+#define LPS_BUILD_ID_MINOR_SHIFT        16u
+#define LPS_BUILD_ID_MINOR_MASK         0x000F0000u
+#define LPS_BUILD_ID_ENGINES_SHIFT      8u
+#define LPS_BUILD_ID_ENGINES_MASK       0x0000FF00u
+#define LPS_BUILD_ID_PORTS_SHIFT        0u
+#define LPS_BUILD_ID_PORTS_MASK         0x000000FFu
+
+/* release 1.0, ports in two decimal digits */
+#define LPS_BUILD_TAG                   0x4Cu
+#define LPS_VERSION_MAJOR               1u
+#define LPS_VERSION_MINOR               0u
+
 #define LPS_CTRL_ENABLE_SHIFT           0u
 #define LPS_CTRL_ENABLE_MASK            0x00000001u
 #define LPS_CTRL_R_SHIFT                8u

@@ -18,6 +18,9 @@ module csr_tb #(
   localparam int unsigned COUNT_MAX = 65535;
   localparam int unsigned WAIT_LIMIT = 400;
 
+  // release 1.0, engines, ports as two decimal digits
+  localparam logic [31:0] BUILD_ID = {8'h4C, 4'd1, 4'd0, 8'(ENGINES), 8'h08};
+
   localparam logic [13:0] ADDR_BUILD_ID = 14'h0000;
   localparam logic [13:0] ADDR_CTRL = 14'h0004;
   localparam logic [13:0] ADDR_LINK_CFG = 14'h0008;
@@ -422,7 +425,7 @@ module csr_tb #(
   task automatic check_all_registers(input string name);
     randomize_core_inputs();
     @(posedge pclk);
-    read_check(ADDR_BUILD_ID, CFG.build_id);
+    read_check(ADDR_BUILD_ID, BUILD_ID);
     read_check(ADDR_CTRL, expected_ctrl | {15'd0, rtt_pending, 16'd0});
     read_check(ADDR_LINK_CFG, expected_link_cfg);
     read_check(ADDR_CREDIT_CFG, expected_credit_cfg);
@@ -1051,7 +1054,7 @@ module csr_tb #(
     apb_access(1'b0, ADDR_BUILD_ID, '0, 4'b0000);
     check("access at core reset release pslverr", 32'(access_err), 1);
     check("access at core reset release at once", access_waits, 0);
-    read_check(ADDR_BUILD_ID, CFG.build_id);
+    read_check(ADDR_BUILD_ID, BUILD_ID);
   endtask
 
   // A write is in flight when presetn is asserted. It may be carried out or
@@ -1126,7 +1129,7 @@ module csr_tb #(
     presetn = 1'b0;
     repeat (3) @(posedge pclk);
     presetn <= 1'b1;
-    read_check(ADDR_BUILD_ID, CFG.build_id);
+    read_check(ADDR_BUILD_ID, BUILD_ID);
     write_reg(ADDR_CREDIT_CFG, 32'h55);
     expected_credit_cfg = 32'h55;
     read_check(ADDR_CREDIT_CFG, expected_credit_cfg);
