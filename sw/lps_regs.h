@@ -52,6 +52,22 @@ extern "C" {
  * Fields, as shift and mask in place
  * -------------------------------------------------------------------------- */
 
+#define LPS_BUILD_ID_TAG_SHIFT          24u
+#define LPS_BUILD_ID_TAG_MASK           0xFF000000u
+#define LPS_BUILD_ID_MAJOR_SHIFT        20u
+#define LPS_BUILD_ID_MAJOR_MASK         0x00F00000u
+#define LPS_BUILD_ID_MINOR_SHIFT        16u
+#define LPS_BUILD_ID_MINOR_MASK         0x000F0000u
+#define LPS_BUILD_ID_ENGINES_SHIFT      8u
+#define LPS_BUILD_ID_ENGINES_MASK       0x0000FF00u
+#define LPS_BUILD_ID_PORTS_SHIFT        0u
+#define LPS_BUILD_ID_PORTS_MASK         0x000000FFu
+
+/* release 1.0, ports in two decimal digits */
+#define LPS_BUILD_TAG                   0x4Cu
+#define LPS_VERSION_MAJOR               1u
+#define LPS_VERSION_MINOR               0u
+
 #define LPS_CTRL_ENABLE_SHIFT           0u
 #define LPS_CTRL_ENABLE_MASK            0x00000001u
 #define LPS_CTRL_R_SHIFT                8u
@@ -82,6 +98,10 @@ extern "C" {
 #define LPS_IMG_SEL_INPUT_MASK          0x0000003Fu
 #define LPS_IMG_SEL_VOQ_SHIFT           8u
 #define LPS_IMG_SEL_VOQ_MASK            0x0000FF00u
+#define LPS_IMG_SEL_CLASS_SHIFT         8u
+#define LPS_IMG_SEL_CLASS_MASK          0x00000300u
+#define LPS_IMG_SEL_OUTPUT_SHIFT        10u
+#define LPS_IMG_SEL_OUTPUT_MASK         0x0000FC00u
 
 #define LPS_IMG_DATA_I_SHIFT            0u
 #define LPS_IMG_DATA_I_MASK             0x000001FFu
@@ -175,7 +195,8 @@ static inline void lps_irq_clear(volatile uint32_t *base, uint32_t bits)
   lps_write(base, LPS_IRQ_STATUS, bits);
 }
 
-/* The read starts on the write of IMG_SEL and IMG_DATA is polled for valid. */
+/* The read starts on the write of IMG_SEL and IMG_DATA is polled for valid.
+ * A selection outside the build reads as valid with zero counts. */
 static inline void lps_image_select(volatile uint32_t *base, uint32_t input, uint32_t voq)
 {
   lps_write(base, LPS_IMG_SEL,
