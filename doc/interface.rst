@@ -932,16 +932,13 @@ The values taken in slot *s* relate to the order of effects of section 9 as
 given in the following table.
 
 =========================  ====================================================
-Register and field         Value read in slot *s*
+Register                   Value read in slot *s*
 =========================  ====================================================
-PORT_STATUS link state,    After step 1 of slot *s*
-suspect, XOFF, r, delay
-PORT_STATUS audit, CREDIT  As seen by the request sampling of
-(CIOQ2)                    m\ :sup:`A`\ :sub:`s` in step 2 of section 9.2. This
-                           includes the commits of m\ :sup:`A`\ :sub:`s-1` and
-                           m\ :sup:`B`\ :sub:`s-2` and the audit starts and
-                           ends of step 1 of slot *s*. It excludes the sweep
-                           audits and credit returns that step 2 applies next.
+PORT_STATUS, CREDIT        After step 1 of slot *s*. In CIOQ2 these are the
+                           credits and audits that the request sampling of
+                           m\ :sup:`A`\ :sub:`s` sees in step 2 of section
+                           9.2, before that step starts the sweep audits and
+                           adds the credit returns.
 CNT_CRC to CNT_CREDIT      The count in phase 4 of slot *s*, with or without
                            an increment of the same slot (section 13)
 PORT_CTRL, QUANTUM         The value last written
