@@ -810,6 +810,8 @@ Link down and commit on one input       The commit of the matching validated
                                         bank clear
 APB read of a counter against an        The read returns the value before or
 increment                               after the increment (order free)
+APB read of IRQ_STATUS, CTRL or         The read returns the value before or
+IMG_DATA against a change               after the change (order free)
 APB read of a port register against     The read is taken in phase 4 of a
 traffic                                 slot (section 14.4)
 APB write of a control against          The cycle in which the control takes
@@ -866,7 +868,11 @@ Address            Register      Type  Fields
 Reserved bits read as zero, and fields without a stated reset value reset to
 zero. An address whose bits 1:0 are not zero is unmapped, and so are the
 registers of ports at or above *P*. Bit *k* of the audit field is set while
-class *k* of the port's output is in an audit (section 10.3).
+class *k* of the port's output is in an audit (section 10.3). The r field
+holds the RTT measured at the last echo, out of range included, and the delay
+field the delay of the last bring-up that reached LINK_UP. Both keep their
+values after the link leaves LINK_UP and are 0 after core reset. In IQ64
+CREDIT_CFG can be written and read back but has no effect.
 
 14.2 Write strobes
 ------------------
@@ -909,7 +915,8 @@ RW       IMG_SEL                       The input follows lane 0 and the VOQ foll
 A write of IMG_SEL that starts a read clears IMG_DATA.valid before the write
 completes. IMG_DATA then reads valid 0 until the read has completed, and
 valid 1 with *I* and *N* of the selected VOQ afterwards, until the next read
-starts. Only one read is outstanding at the image. A read started while
+starts. While valid is 0, *I* and *N* keep the counts of the previous read
+(0 after core reset). Only one read is outstanding at the image. A read started while
 another is in flight waits for it, and the data of the earlier read is
 discarded.
 
@@ -924,9 +931,9 @@ with valid 1 and *I* = *N* = 0.
 A read of a port register (address 0x1000 and above) is taken in phase 4 of
 a slot, the phase in which engine A samples its requests. The core waits for
 that phase, which adds up to eight ``clk`` cycles to the access. The slot *s*
-of the read is one whose phase 4 lies after the ``pclk`` edge that samples
-the setup phase of the access and before the ``pclk`` edge that samples
-``pready`` high. Writes of port registers do not wait.
+of the read is one whose phase-4 cycle lies entirely after the ``pclk`` edge
+that samples the setup phase of the access and before the ``pclk`` edge that
+samples ``pready`` high. Writes of port registers do not wait.
 
 The values taken in slot *s* relate to the order of effects of section 9 as
 given in the following table.
