@@ -6,9 +6,10 @@ BUILD    ?= build
 BUILDS   := iq64 cioq2
 JOBS     ?= $(shell nproc)
 
-VERILATOR ?= verilator
-SLANG     ?= slang
-YOSYS     ?= yosys
+VERILATOR      ?= verilator
+SLANG          ?= slang
+YOSYS          ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
 
 TEST_TARGETS :=
 
@@ -29,7 +30,19 @@ endif
 # lint
 # -----------------------------------------------------------------------------
 
-lint: $(addprefix lint-,$(BUILDS))
+RTL_SOURCES  := $(wildcard rtl/*.sv)
+FORMAT_FLAGS := --flagfile=rtl/lps_format.flags
+
+.PHONY: lint-format
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+lint-format:
+	@test -n "$(RTL_SOURCES)" || { echo "lint-format: no RTL files"; exit 1; }
+	@status=0; \
+	for file in $(RTL_SOURCES); do \
+	  $(VERIBLE_FORMAT) $(FORMAT_FLAGS) --verify $$file || status=1; \
+	done; \
+	exit $$status
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lps_lint.vlt -f rtl/lps_$*.f --top-module lps_$*_top
