@@ -5,30 +5,31 @@
 module lps_align
   import lps_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    localparam int unsigned P = CFG.ports,
-    localparam int unsigned E = CFG.engines
+    parameter  lps_cfg_t    CFG     = LPS_CFG_IQ64,
+    parameter  type         grant_t = lps_grant_t,
+    localparam int unsigned P       = CFG.ports,
+    localparam int unsigned E       = CFG.engines
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic       [PHASE_W-1:0]        phase,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic      [PHASE_W-1:0]        phase,
     // Only the row bits of the slot number and the up and delay fields of the
     // link view are used.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic       [ SLOT_W-1:0]        slot,
+    input  logic      [ SLOT_W-1:0]        slot,
     // verilator lint_on UNUSEDSIGNAL
-    input  lps_grant_t [      E-1:0][P-1:0] commit,
-    input  lps_xbar_t  [      E-1:0][P-1:0] commit_xbar,
-    input  logic       [      E-1:0]        commit_strobe,
+    input  grant_t    [      E-1:0][P-1:0] commit,
+    input  lps_xbar_t [      E-1:0][P-1:0] commit_xbar,
+    input  logic      [      E-1:0]        commit_strobe,
     // verilator lint_off UNUSEDSIGNAL
-    input  lps_link_t  [      P-1:0]        link,
+    input  lps_link_t [      P-1:0]        link,
     // verilator lint_on UNUSEDSIGNAL
-    input  logic       [  RTT_W-1:0]        rtt_cfg,
-    output logic       [  RTT_W-1:0]        rtt_max,
-    output logic                            rtt_pending,
-    output lps_grant_t [      E-1:0][P-1:0] tx_rec,
-    output lps_grant_t [      E-1:0][P-1:0] cancelled,
-    output lps_xbar_t  [      E-1:0][P-1:0] xbar_cfg
+    input  logic      [  RTT_W-1:0]        rtt_cfg,
+    output logic      [  RTT_W-1:0]        rtt_max,
+    output logic                           rtt_pending,
+    output grant_t    [      E-1:0][P-1:0] tx_rec,
+    output grant_t    [      E-1:0][P-1:0] cancelled,
+    output lps_xbar_t [      E-1:0][P-1:0] xbar_cfg
 );
 
   localparam logic [PHASE_W-1:0] PH_LAST = PHASE_W'(SLOT_CYCLES - 1);
@@ -101,7 +102,8 @@ module lps_align
   // ===========================================================================
 
   lps_align_grant #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .grant_t(grant_t)
   ) u_grant (
       .clk       (clk),
       .rst_n     (rst_n),

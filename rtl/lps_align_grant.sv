@@ -5,21 +5,22 @@
 module lps_align_grant
   import lps_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    localparam int unsigned P = CFG.ports,
-    localparam int unsigned E = CFG.engines,
-    localparam int unsigned ROW_W = $clog2(CFG.grant_delay)
+    parameter  lps_cfg_t    CFG     = LPS_CFG_IQ64,
+    parameter  type         grant_t = lps_grant_t,
+    localparam int unsigned P       = CFG.ports,
+    localparam int unsigned E       = CFG.engines,
+    localparam int unsigned ROW_W   = $clog2(CFG.grant_delay)
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic       [PHASE_W-1:0]              phase,
-    input  logic       [  ROW_W-1:0]              slot,
-    input  logic       [    RTT_W:0]              elapsed,
-    input  lps_grant_t [      E-1:0][      P-1:0] commit,
-    input  logic       [      P-1:0]              link_up,
-    input  logic       [      P-1:0][DELAY_W-1:0] link_delay,
-    output lps_grant_t [      E-1:0][      P-1:0] tx_rec,
-    output lps_grant_t [      E-1:0][      P-1:0] cancelled
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic   [PHASE_W-1:0]              phase,
+    input  logic   [  ROW_W-1:0]              slot,
+    input  logic   [    RTT_W:0]              elapsed,
+    input  grant_t [      E-1:0][      P-1:0] commit,
+    input  logic   [      P-1:0]              link_up,
+    input  logic   [      P-1:0][DELAY_W-1:0] link_delay,
+    output grant_t [      E-1:0][      P-1:0] tx_rec,
+    output grant_t [      E-1:0][      P-1:0] cancelled
 );
 
   // ===========================================================================
@@ -54,7 +55,7 @@ module lps_align_grant
     $error("lps_align_grant: line depth must cover every delay");
   end
 
-  function automatic lps_grant_t clean(input lps_grant_t rec);
+  function automatic grant_t clean(input grant_t rec);
     return rec.valid ? rec : '0;
   endfunction
 
@@ -97,11 +98,11 @@ module lps_align_grant
   // Row write
   // ===========================================================================
 
-  lps_grant_t [E-1:0][P-1:0] write_rec;
-  lps_grant_t [E-1:0][P-1:0] read_rec;
+  grant_t [E-1:0][P-1:0] write_rec;
+  grant_t [E-1:0][P-1:0] read_rec;
 
   if (E > 1) begin : g_engine_a_hold
-    lps_grant_t [P-1:0] engine_a;
+    grant_t [P-1:0] engine_a;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -168,6 +169,7 @@ module lps_align_grant
         .data_t(logic [WIDTH-1:0])
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .re   (re),
         .raddr(raddr),
         .rdata(rdata),
@@ -181,7 +183,7 @@ module lps_align_grant
   // Read capture and bypass
   // ===========================================================================
 
-  lps_grant_t [E-1:0][P-1:0] delayed;
+  grant_t [E-1:0][P-1:0] delayed;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,7 +209,7 @@ module lps_align_grant
   always_comb begin
     for (int e = 0; e < E; e++) begin
       for (int p = 0; p < P; p++) begin
-        lps_grant_t rec;
+        grant_t rec;
         rec = delayed[e][p];
         if (E > 1 && e == E - 1 && zero_delay[p]) begin
           rec       = commit[e][p];

@@ -90,6 +90,7 @@ module lps_align_xbar
         .data_t(logic [WIDTH-1:0])
     ) u_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .ce   (ce),
         .we   (we),
         .addr (addr),

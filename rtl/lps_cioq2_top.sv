@@ -58,4 +58,21 @@ module lps_cioq2_top
       .irq       (irq)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_n);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_tx_every_port :
+  assert property (|tx_valid |-> &tx_valid);
+
+  a_tx_at_slot_start :
+  assert property (|tx_valid |-> slot_start);
+`endif
+
 endmodule

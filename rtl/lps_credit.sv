@@ -6,20 +6,21 @@ module lps_credit
   import lps_pkg::*;
   import lps_voq_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    localparam int unsigned P = CFG.ports,
-    localparam int unsigned C = CFG.classes,
-    localparam int unsigned E = CFG.engines
+    parameter  lps_cfg_t    CFG     = LPS_CFG_IQ64,
+    parameter  type         grant_t = lps_grant_t,
+    localparam int unsigned P       = CFG.ports,
+    localparam int unsigned C       = CFG.classes,
+    localparam int unsigned E       = CFG.engines
 ) (
     input  logic                                               clk,
     input  logic                                               rst_n,
     input  logic            [PHASE_W-1:0]                      phase,
     input  lps_link_t       [      P-1:0]                      link,
     input  lps_global_cfg_t                                    global_cfg,
-    input  lps_grant_t      [      E-1:0][P-1:0]               commit,
+    input  grant_t          [      E-1:0][P-1:0]               commit,
     input  lps_xbar_t       [      E-1:0][P-1:0]               commit_xbar,
     input  lps_res_evt_t    [      P-1:0]                      res_evt,
-    input  lps_grant_t      [      E-1:0][P-1:0]               cancelled,
+    input  grant_t          [      E-1:0][P-1:0]               cancelled,
     input  lps_sweep_t                                         sweep,
     output logic            [      P-1:0][C-1:0]               class_ok,
     output logic            [      E-1:0][P-1:0][       C-1:0] credit_ok,
@@ -113,17 +114,17 @@ module lps_credit
     // Return events
     // =========================================================================
 
-    function automatic lps_grant_t res_grant(input lps_res_evt_t evt, input logic ambiguous);
-      lps_grant_t rec;
+    function automatic grant_t res_grant(input lps_res_evt_t evt, input logic ambiguous);
+      grant_t rec;
       rec.valid    = evt.valid && (ambiguous ? evt.ambiguous : evt.missed);
       rec.out_port = evt.out_port;
       rec.tclass   = evt.tclass;
       return rec;
     endfunction
 
-    lps_grant_t [P-1:0] cancel_b;
-    lps_grant_t [P-1:0] event_next;
-    lps_grant_t [P-1:0] event_q;
+    grant_t [P-1:0] cancel_b;
+    grant_t [P-1:0] event_next;
+    grant_t [P-1:0] event_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -156,7 +157,7 @@ module lps_credit
     // Every field bit becomes one row over the inputs. The output field is
     // decoded in two halves, and each output row is the AND of one row of
     // each half.
-    function automatic logic [P-1:0][P-1:0] output_rows(input lps_grant_t [P-1:0] events);
+    function automatic logic [P-1:0][P-1:0] output_rows(input grant_t [P-1:0] events);
       logic [  INDEX_W-1:0][P-1:0] bit_row;
       logic [ LOW_ROWS-1:0][P-1:0] low_row;
       logic [HIGH_ROWS-1:0][P-1:0] high_row;
@@ -178,7 +179,7 @@ module lps_credit
       return rows;
     endfunction
 
-    function automatic logic [C-1:0][P-1:0] class_rows(input lps_grant_t [P-1:0] events);
+    function automatic logic [C-1:0][P-1:0] class_rows(input grant_t [P-1:0] events);
       logic [C-1:0][P-1:0] rows;
       for (int c = 0; c < C; c++) begin
         for (int i = 0; i < P; i++) rows[c][i] = events[i].tclass == CLASS_W'(c);
@@ -343,13 +344,13 @@ module lps_credit
     // Audit and commit decode
     // =========================================================================
 
-    logic       [P-1:0][P-1:0] ambiguous_output;
-    logic       [C-1:0][P-1:0] ambiguous_class;
-    lps_grant_t [P-1:0]        ambiguous_evt;
-    logic       [P-1:0][C-1:0] ambiguous_hit;
-    lps_grant_t [P-1:0]        commit_engine;
-    lps_xbar_t  [P-1:0]        xbar_engine;
-    logic       [P-1:0][C-1:0] consume;
+    logic      [P-1:0][P-1:0] ambiguous_output;
+    logic      [C-1:0][P-1:0] ambiguous_class;
+    grant_t    [P-1:0]        ambiguous_evt;
+    logic      [P-1:0][C-1:0] ambiguous_hit;
+    grant_t    [P-1:0]        commit_engine;
+    lps_xbar_t [P-1:0]        xbar_engine;
+    logic      [P-1:0][C-1:0] consume;
 
     always_comb begin
       for (int i = 0; i < P; i++) ambiguous_evt[i] = res_grant(res_evt[i], 1'b1);

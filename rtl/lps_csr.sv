@@ -5,9 +5,13 @@
 module lps_csr
   import lps_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    localparam int unsigned P = CFG.ports,
-    localparam int unsigned C = CFG.classes
+    parameter  lps_cfg_t    CFG          = LPS_CFG_IQ64,
+    parameter  type         img_rd_req_t = lps_img_rd_req_t,
+    parameter  type         img_rd_rsp_t = lps_img_rd_rsp_t,
+    parameter  type         csr_req_t    = lps_csr_req_t,
+    parameter  type         csr_rsp_t    = lps_csr_rsp_t,
+    localparam int unsigned P            = CFG.ports,
+    localparam int unsigned C            = CFG.classes
 ) (
     input  logic                                               pclk,
     input  logic                                               presetn,
@@ -31,11 +35,11 @@ module lps_csr
     input  logic                                               rtt_pending,
     input  logic             [SLOT_W-1:0]                      slot,
     input  logic             [     P-1:0][C-1:0][CREDIT_W-1:0] credit,
-    output lps_img_rd_req_t                                    img_rd_req,
-    input  lps_img_rd_rsp_t                                    img_rd_rsp
+    output img_rd_req_t                                        img_rd_req,
+    input  img_rd_rsp_t                                        img_rd_rsp
 );
 
-  localparam int unsigned LANES = 3;
+  localparam int unsigned LANES = CSR_LANES;
 
   // ===========================================================================
   // Core reset and handshake synchronizers
@@ -92,17 +96,13 @@ module lps_csr
     APB_DONE = 2'd2
   } apb_state_e;
 
-  apb_state_e               apb_state;
-  logic                     apb_live;
-  logic                     request;
-  logic                     start;
-  logic       [       13:0] access_addr;
-  logic                     access_write;
-  logic       [LANES*8-1:0] access_wdata;
-  logic       [  LANES-1:0] access_strb;
-  logic       [       31:0] response_rdata;
-  logic                     response_err;
-  logic                     unused_lane;
+  apb_state_e apb_state;
+  logic       apb_live;
+  logic       request;
+  logic       start;
+  csr_req_t   access;
+  csr_rsp_t   response;
+  logic       unused_lane;
 
   // A select seen while presetn is low must not raise the request, which
   // lives in the core reset domain. apb_live delays the first start after an
@@ -131,10 +131,10 @@ module lps_csr
   // request is up, and they must survive an APB reset for the same reason.
   always_ff @(posedge pclk) begin
     if (start) begin
-      access_addr  <= paddr;
-      access_write <= pwrite;
-      access_wdata <= pwdata[LANES*8-1:0];
-      access_strb  <= pstrb[LANES-1:0];
+      access.addr  <= paddr;
+      access.write <= pwrite;
+      access.wdata <= pwdata[LANES*8-1:0];
+      access.strb  <= pstrb[LANES-1:0];
     end
   end
 
@@ -172,8 +172,8 @@ module lps_csr
           end else if (ack_seen) begin
             apb_state <= APB_DONE;
             pready    <= 1'b1;
-            pslverr   <= response_err;
-            prdata    <= response_rdata;
+            pslverr   <= response.err;
+            prdata    <= response.rdata;
           end
         end
         default: begin
@@ -190,28 +190,28 @@ module lps_csr
   // ===========================================================================
 
   lps_csr_core #(
-      .CFG(CFG)
+      .CFG         (CFG),
+      .img_rd_req_t(img_rd_req_t),
+      .img_rd_rsp_t(img_rd_rsp_t),
+      .csr_req_t   (csr_req_t),
+      .csr_rsp_t   (csr_rsp_t)
   ) u_core (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .request       (request),
-      .access_addr   (access_addr),
-      .access_write  (access_write),
-      .access_wdata  (access_wdata),
-      .access_strb   (access_strb),
-      .ack           (ack),
-      .response_rdata(response_rdata),
-      .response_err  (response_err),
-      .irq_level     (irq_level),
-      .global_cfg    (global_cfg),
-      .port_cfg      (port_cfg),
-      .port_status   (port_status),
-      .port_events   (port_events),
-      .rtt_pending   (rtt_pending),
-      .slot          (slot),
-      .credit        (credit),
-      .img_rd_req    (img_rd_req),
-      .img_rd_rsp    (img_rd_rsp)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (request),
+      .access     (access),
+      .ack        (ack),
+      .response   (response),
+      .irq_level  (irq_level),
+      .global_cfg (global_cfg),
+      .port_cfg   (port_cfg),
+      .port_status(port_status),
+      .port_events(port_events),
+      .rtt_pending(rtt_pending),
+      .slot       (slot),
+      .credit     (credit),
+      .img_rd_req (img_rd_req),
+      .img_rd_rsp (img_rd_rsp)
   );
 
   // ===========================================================================
@@ -220,18 +220,16 @@ module lps_csr
 
 `ifndef SYNTHESIS
   logic [50:0] apb_operands;
-  logic [41:0] held_operands;
   logic        apb_setup;
   logic        apb_access;
   logic        apb_pending;
   logic        apb_waiting;
 
-  assign apb_operands  = {paddr, pwrite, pwrite ? {pwdata, pstrb} : 36'd0};
-  assign held_operands = {access_addr, access_write, access_wdata, access_strb};
-  assign apb_setup     = psel && !penable;
-  assign apb_access    = psel && penable;
-  assign apb_pending   = psel && !(penable && pready);
-  assign apb_waiting   = apb_access && !pready;
+  assign apb_operands = {paddr, pwrite, pwrite ? {pwdata, pstrb} : 36'd0};
+  assign apb_setup    = psel && !penable;
+  assign apb_access   = psel && penable;
+  assign apb_pending  = psel && !(penable && pready);
+  assign apb_waiting  = apb_access && !pready;
 
   default clocking @(posedge pclk);
   endclocking
@@ -279,7 +277,7 @@ module lps_csr
   assert property (disable iff (!rst_n) $rose(request) |-> $past(apb_live));
 
   a_operands_stable :
-  assert property (disable iff (!rst_n) request ##1 request |-> $stable(held_operands));
+  assert property (disable iff (!rst_n) request ##1 request |-> $stable(access));
 `endif
 
 endmodule

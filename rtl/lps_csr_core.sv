@@ -5,32 +5,49 @@
 module lps_csr_core
   import lps_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    localparam int unsigned P = CFG.ports,
-    localparam int unsigned C = CFG.classes,
-    localparam int unsigned LANES = 3
+    parameter  lps_cfg_t    CFG          = LPS_CFG_IQ64,
+    parameter  type         img_rd_req_t = lps_img_rd_req_t,
+    parameter  type         img_rd_rsp_t = lps_img_rd_rsp_t,
+    parameter  type         csr_req_t    = lps_csr_req_t,
+    parameter  type         csr_rsp_t    = lps_csr_rsp_t,
+    localparam int unsigned P            = CFG.ports,
+    localparam int unsigned C            = CFG.classes,
+    localparam int unsigned LANES        = CSR_LANES
 ) (
-    input  logic                                                clk,
-    input  logic                                                rst_n,
-    input  logic                                                request,
-    input  logic             [       13:0]                      access_addr,
-    input  logic                                                access_write,
-    input  logic             [LANES*8-1:0]                      access_wdata,
-    input  logic             [  LANES-1:0]                      access_strb,
-    output logic                                                ack,
-    output logic             [       31:0]                      response_rdata,
-    output logic                                                response_err,
-    output logic                                                irq_level,
-    output lps_global_cfg_t                                     global_cfg,
-    output lps_port_cfg_t    [      P-1:0]                      port_cfg,
-    input  lps_port_status_t [      P-1:0]                      port_status,
-    input  lps_port_events_t [      P-1:0]                      port_events,
-    input  logic                                                rtt_pending,
-    input  logic             [ SLOT_W-1:0]                      slot,
-    input  logic             [      P-1:0][C-1:0][CREDIT_W-1:0] credit,
-    output lps_img_rd_req_t                                     img_rd_req,
-    input  lps_img_rd_rsp_t                                     img_rd_rsp
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               request,
+    input  csr_req_t                                           access,
+    output logic                                               ack,
+    output csr_rsp_t                                           response,
+    output logic                                               irq_level,
+    output lps_global_cfg_t                                    global_cfg,
+    output lps_port_cfg_t    [     P-1:0]                      port_cfg,
+    input  lps_port_status_t [     P-1:0]                      port_status,
+    input  lps_port_events_t [     P-1:0]                      port_events,
+    input  logic                                               rtt_pending,
+    input  logic             [SLOT_W-1:0]                      slot,
+    input  logic             [     P-1:0][C-1:0][CREDIT_W-1:0] credit,
+    output img_rd_req_t                                        img_rd_req,
+    input  img_rd_rsp_t                                        img_rd_rsp
 );
+
+  // ===========================================================================
+  // Held access and response
+  // ===========================================================================
+
+  logic [       13:0] access_addr;
+  logic               access_write;
+  logic [LANES*8-1:0] access_wdata;
+  logic [  LANES-1:0] access_strb;
+  logic [       31:0] response_rdata;
+  logic               response_err;
+
+  assign access_addr  = access.addr;
+  assign access_write = access.write;
+  assign access_wdata = access.wdata;
+  assign access_strb  = access.strb;
+  assign response     = '{rdata: response_rdata, err: response_err};
 
   // ===========================================================================
   // Register map
@@ -454,10 +471,6 @@ module lps_csr_core
   // ===========================================================================
 
 `ifndef SYNTHESIS
-  logic [32:0] response;
-
-  assign response = {response_err, response_rdata};
-
   default clocking @(posedge clk);
   endclocking
 

@@ -5,9 +5,10 @@
 module lps_grant_tx
   import lps_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    localparam int unsigned P = CFG.ports,
-    localparam int unsigned E = CFG.engines
+    parameter  lps_cfg_t    CFG     = LPS_CFG_IQ64,
+    parameter  type         grant_t = lps_grant_t,
+    localparam int unsigned P       = CFG.ports,
+    localparam int unsigned E       = CFG.engines
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -17,7 +18,7 @@ module lps_grant_tx
     // verilator lint_off UNUSEDSIGNAL
     input  logic         [ SLOT_W-1:0]             slot,
     // verilator lint_on UNUSEDSIGNAL
-    input  lps_grant_t   [      E-1:0][     P-1:0] tx_rec,
+    input  grant_t       [      E-1:0][     P-1:0] tx_rec,
     // verilator lint_off UNUSEDSIGNAL
     input  lps_link_t    [      P-1:0]             link,
     // verilator lint_on UNUSEDSIGNAL
@@ -30,7 +31,7 @@ module lps_grant_tx
 
   localparam logic [CRC_W-1:0] CRC_OF_ZERO = lps_crc16('0);
 
-  function automatic lps_grant_t clean(input lps_grant_t rec);
+  function automatic grant_t clean(input grant_t rec);
     return rec.valid ? rec : '0;
   endfunction
 

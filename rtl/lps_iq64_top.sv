@@ -58,4 +58,30 @@ module lps_iq64_top
       .irq       (irq)
   );
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  lps_grant_word_t [P-1:0] tx_fields;
+
+  assign tx_fields = tx_word;
+
+  default disable iff (!rst_n);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_tx_every_port :
+  assert property (|tx_valid |-> &tx_valid);
+
+  a_tx_at_slot_start :
+  assert property (|tx_valid |-> slot_start);
+
+  for (genvar p = 0; p < P; p++) begin : g_assert_port
+    a_no_grant_b :
+    assert property (tx_valid[p] |-> !tx_fields[p].grant_b.valid);
+  end
+`endif
+
 endmodule

@@ -5,7 +5,8 @@
 module lps_link_rx
   import lps_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64
+    parameter lps_cfg_t CFG      = LPS_CFG_IQ64,
+    parameter type      rx_ops_t = lps_rx_ops_t
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
@@ -18,7 +19,7 @@ module lps_link_rx
     input  logic             [  RTT_W-1:0] rtt_max,
     input  logic                           hold,
     input  logic                           queue_full,
-    output lps_rx_ops_t                    ops,
+    output rx_ops_t                        ops,
     output lps_link_t                      link,
     output lps_port_events_t               events
 );

@@ -5,25 +5,26 @@
 module lps_match
   import lps_pkg::*;
 #(
-    parameter lps_cfg_t    CFG    = LPS_CFG_IQ64,
-    parameter int unsigned ENGINE = 0,
-    localparam int unsigned P = CFG.ports,
-    localparam int unsigned C = CFG.classes
+    parameter  lps_cfg_t    CFG     = LPS_CFG_IQ64,
+    parameter  int unsigned ENGINE  = 0,
+    parameter  type         grant_t = lps_grant_t,
+    localparam int unsigned P       = CFG.ports,
+    localparam int unsigned C       = CFG.classes
 ) (
-    input  logic                                         clk,
-    input  logic                                         rst_n,
-    input  logic       [PHASE_W-1:0]                     phase,
-    input  logic       [ SLOT_W-1:0]                     slot,
-    input  logic       [      P-1:0][      P-1:0]        req_full,
-    input  logic       [      P-1:0][      P-1:0]        req_first,
-    input  logic       [CLASS_W-1:0][      P-1:0][P-1:0] req_class,
-    input  logic       [      P-1:0][      P-1:0][C-1:0] nonempty,
-    input  logic       [      P-1:0][      C-1:0]        credit_ok,
-    output lps_grant_t [      P-1:0]                     accept,
-    output lps_grant_t [      P-1:0]                     commit,
-    output lps_xbar_t  [      P-1:0]                     commit_xbar,
-    output logic       [      P-1:0][CLASS_W-1:0]        commit_class,
-    output logic                                         commit_strobe
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic      [PHASE_W-1:0]                     phase,
+    input  logic      [ SLOT_W-1:0]                     slot,
+    input  logic      [      P-1:0][      P-1:0]        req_full,
+    input  logic      [      P-1:0][      P-1:0]        req_first,
+    input  logic      [CLASS_W-1:0][      P-1:0][P-1:0] req_class,
+    input  logic      [      P-1:0][      P-1:0][C-1:0] nonempty,
+    input  logic      [      P-1:0][      C-1:0]        credit_ok,
+    output grant_t    [      P-1:0]                     accept,
+    output grant_t    [      P-1:0]                     commit,
+    output lps_xbar_t [      P-1:0]                     commit_xbar,
+    output logic      [      P-1:0][CLASS_W-1:0]        commit_class,
+    output logic                                        commit_strobe
 );
 
   // ===========================================================================
@@ -312,6 +313,8 @@ module lps_match
       lps_rr_arb #(
           .N(P)
       ) u_arb (
+          .clk       (clk),
+          .rst_n     (rst_n),
           .req       (grant_req[o][t]),
           .start_mask(grant_mask[o]),
           .grant     (grant_onehot[o][t]),
@@ -393,6 +396,8 @@ module lps_match
       lps_rr_arb #(
           .N(P)
       ) u_arb (
+          .clk       (clk),
+          .rst_n     (rst_n),
           .req       (offer_by_input[t][i]),
           .start_mask(accept_mask[i]),
           .grant     (accept_onehot[i][t]),

@@ -263,6 +263,23 @@ package lps_pkg;
     logic [COUNT_W-1:0] inflight;
   } lps_img_rd_rsp_t;
 
+  // Register access, lps_csr to lps_csr_core. The request and ack bits are
+  // kept outside these structs because only they pass through synchronizers,
+  // and the operands and response are held stable around them.
+  localparam int unsigned CSR_LANES = 3;  // byte lanes with writable fields
+
+  typedef struct packed {
+    logic [13:0]            addr;
+    logic                   write;
+    logic [CSR_LANES*8-1:0] wdata;
+    logic [CSR_LANES-1:0]   strb;
+  } lps_csr_req_t;
+
+  typedef struct packed {
+    logic [31:0] rdata;
+    logic        err;
+  } lps_csr_rsp_t;
+
   // global controls, lps_csr to the core
   typedef struct packed {
     logic                enable;

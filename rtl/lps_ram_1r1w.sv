@@ -8,6 +8,7 @@ module lps_ram_1r1w #(
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic               clk,
+    input  logic               rst_n,
     input  logic               re,
     input  logic  [ADDR_W-1:0] raddr,
     output data_t              rdata,
@@ -78,6 +79,32 @@ module lps_ram_1r1w #(
     if (re) rdata <= mem[raddr];
   end
 
+`endif
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_n);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_enables_known :
+  assert property (!$isunknown({re, we}));
+
+  a_read_addr_known :
+  assert property (re |-> !$isunknown(raddr));
+
+  a_write_addr_known :
+  assert property (we |-> !$isunknown(waddr));
+
+  a_read_addr_in_range :
+  assert property (re |-> 32'(raddr) < DEPTH);
+
+  a_write_addr_in_range :
+  assert property (we |-> 32'(waddr) < DEPTH);
 `endif
 
 endmodule

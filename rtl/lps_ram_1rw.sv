@@ -8,6 +8,7 @@ module lps_ram_1rw #(
     localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic               clk,
+    input  logic               rst_n,
     input  logic               ce,
     input  logic               we,
     input  logic  [ADDR_W-1:0] addr,
@@ -146,6 +147,26 @@ module lps_ram_1rw #(
     end
   end
 
+`endif
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_n);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_enables_known :
+  assert property (!$isunknown({ce, we}));
+
+  a_addr_known :
+  assert property (ce |-> !$isunknown(addr));
+
+  a_addr_in_range :
+  assert property (ce |-> 32'(addr) < DEPTH);
 `endif
 
 endmodule

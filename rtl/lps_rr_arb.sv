@@ -6,6 +6,8 @@ module lps_rr_arb #(
     parameter  int unsigned N       = 64,
     localparam int unsigned INDEX_W = (N > 1) ? $clog2(N) : 1
 ) (
+    input  logic               clk,
+    input  logic               rst_n,
     input  logic [      N-1:0] req,
     input  logic [      N-1:0] start_mask,
     output logic [      N-1:0] grant,
@@ -69,5 +71,37 @@ module lps_rr_arb #(
     localparam logic [N-1:0] INDEX_MASK = index_mask(b);
     assign index[b] = ahead_valid ? |(ahead_first & INDEX_MASK) : |(wrapped_first & INDEX_MASK);
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // requesters that come before the grant in the round-robin order
+  logic [N-1:0] passed;
+
+  assign passed = (grant & start_mask) != '0 ? start_mask & (grant - 1'b1)
+                                              : start_mask | (grant - 1'b1);
+
+  default disable iff (!rst_n);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_grant_onehot :
+  assert property ($onehot0(grant));
+
+  a_grant_requested :
+  assert property ((grant & ~req) == '0);
+
+  a_valid_any_request :
+  assert property (valid == (req != '0) && valid == (grant != '0));
+
+  a_grant_first :
+  assert property (valid |-> (req & passed) == '0);
+
+  a_index_of_grant :
+  assert property (valid |-> grant == N'(1) << index);
+`endif
 
 endmodule

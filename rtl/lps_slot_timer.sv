@@ -29,4 +29,24 @@ module lps_slot_timer
     end
   end
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  default disable iff (!rst_n);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  a_phase_step :
+  assert property (1'b1 |=> phase == PHASE_W'($past(phase) + 1'b1));
+
+  a_slot_step_on_wrap :
+  assert property (phase == PH_LAST |=> phase == '0 && slot == SLOT_BITS'($past(slot) + 1'b1));
+
+  a_slot_hold :
+  assert property (phase != PH_LAST |=> slot == $past(slot));
+`endif
+
 endmodule

@@ -28,4 +28,13 @@ module lps_sync #(
 
   assign q = stage[STAGES-1];
 
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  a_stage_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> ##STAGES q == $past(d, STAGES));
+`endif
+
 endmodule

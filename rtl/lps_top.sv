@@ -121,7 +121,8 @@ module lps_top
 
   for (genvar p = 0; p < P; p++) begin : g_link
     lps_link_rx #(
-        .CFG(CFG)
+        .CFG     (CFG),
+        .rx_ops_t(lps_rx_ops_t)
     ) u_link_rx (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -163,7 +164,11 @@ module lps_top
   // ===========================================================================
 
   lps_voq_image #(
-      .CFG(CFG)
+      .CFG         (CFG),
+      .rx_ops_t    (lps_rx_ops_t),
+      .grant_t     (lps_grant_t),
+      .img_rd_req_t(lps_img_rd_req_t),
+      .img_rd_rsp_t(lps_img_rd_rsp_t)
   ) u_voq_image (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -186,7 +191,8 @@ module lps_top
   // ===========================================================================
 
   lps_credit #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .grant_t(lps_grant_t)
   ) u_credit (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -233,8 +239,9 @@ module lps_top
 
   for (genvar e = 0; e < E; e++) begin : g_engine
     lps_match #(
-        .CFG   (CFG),
-        .ENGINE(e)
+        .CFG    (CFG),
+        .ENGINE (e),
+        .grant_t(lps_grant_t)
     ) u_match (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -258,7 +265,8 @@ module lps_top
   // ===========================================================================
 
   lps_align #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .grant_t(lps_grant_t)
   ) u_align (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -277,7 +285,8 @@ module lps_top
   );
 
   lps_grant_tx #(
-      .CFG(CFG)
+      .CFG    (CFG),
+      .grant_t(lps_grant_t)
   ) u_grant_tx (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -295,7 +304,11 @@ module lps_top
   // ===========================================================================
 
   lps_csr #(
-      .CFG(CFG)
+      .CFG         (CFG),
+      .img_rd_req_t(lps_img_rd_req_t),
+      .img_rd_rsp_t(lps_img_rd_rsp_t),
+      .csr_req_t   (lps_csr_req_t),
+      .csr_rsp_t   (lps_csr_rsp_t)
   ) u_csr (
       .pclk       (pclk),
       .presetn    (presetn),

@@ -6,18 +6,19 @@ module lps_voq_bank
   import lps_pkg::*;
   import lps_voq_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    localparam int unsigned P = CFG.ports,
-    localparam int unsigned C = CFG.classes,
-    localparam int unsigned E = CFG.engines
+    parameter  lps_cfg_t    CFG     = LPS_CFG_IQ64,
+    parameter  type         grant_t = lps_grant_t,
+    localparam int unsigned P       = CFG.ports,
+    localparam int unsigned C       = CFG.classes,
+    localparam int unsigned E       = CFG.engines
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic           [PHASE_W-1:0]        phase,
     input  lps_word_op_t                        word_op,
-    input  lps_grant_t     [      E-1:0]        res_grants,
-    input  lps_grant_t     [      E-1:0]        accept,
-    input  lps_grant_t     [      E-1:0]        commit,
+    input  grant_t         [      E-1:0]        res_grants,
+    input  grant_t         [      E-1:0]        accept,
+    input  grant_t         [      E-1:0]        commit,
     input  logic                                link_down,
     input  logic           [  ROW_W-1:0]        sweep_row,
     output logic           [        1:0]        sweep_found,
@@ -65,7 +66,7 @@ module lps_voq_bank
   // Window operation
   // ===========================================================================
 
-  lps_grant_t               res_grant;
+  grant_t                   res_grant;
   logic                     op_valid;
   lps_bank_op_e             op_kind;
   logic         [VOQ_W-1:0] op_voq;
@@ -201,6 +202,7 @@ module lps_voq_bank
       .data_t(lps_voq_row_t)
   ) u_bank_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (read_valid || (sweep_read && SWEEP_READS)),
       .raddr(read_row),
       .rdata(read_data),

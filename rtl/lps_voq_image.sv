@@ -6,28 +6,32 @@ module lps_voq_image
   import lps_pkg::*;
   import lps_voq_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    localparam int unsigned P = CFG.ports,
-    localparam int unsigned C = CFG.classes,
-    localparam int unsigned E = CFG.engines
+    parameter  lps_cfg_t    CFG          = LPS_CFG_IQ64,
+    parameter  type         rx_ops_t     = lps_rx_ops_t,
+    parameter  type         grant_t      = lps_grant_t,
+    parameter  type         img_rd_req_t = lps_img_rd_req_t,
+    parameter  type         img_rd_rsp_t = lps_img_rd_rsp_t,
+    localparam int unsigned P            = CFG.ports,
+    localparam int unsigned C            = CFG.classes,
+    localparam int unsigned E            = CFG.engines
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  logic            [PHASE_W-1:0]               phase,
-    input  lps_rx_ops_t     [      P-1:0]               rx_ops,
-    input  logic            [      P-1:0]               link_down,
-    output logic            [      P-1:0]               queue_full,
-    input  lps_ring_wr_t    [      P-1:0]               ring_wr,
-    input  lps_grant_t      [      E-1:0][P-1:0]        accept,
-    input  lps_grant_t      [      E-1:0][P-1:0]        commit,
-    output logic            [      P-1:0][P-1:0][C-1:0] nonempty,
-    output lps_res_evt_t    [      P-1:0]               res_evt,
-    output lps_sweep_t                                  sweep,
-    input  lps_img_rd_req_t                             img_rd_req,
-    output lps_img_rd_rsp_t                             img_rd_rsp
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic         [PHASE_W-1:0]               phase,
+    input  rx_ops_t      [      P-1:0]               rx_ops,
+    input  logic         [      P-1:0]               link_down,
+    output logic         [      P-1:0]               queue_full,
+    input  lps_ring_wr_t [      P-1:0]               ring_wr,
+    input  grant_t       [      E-1:0][P-1:0]        accept,
+    input  grant_t       [      E-1:0][P-1:0]        commit,
+    output logic         [      P-1:0][P-1:0][C-1:0] nonempty,
+    output lps_res_evt_t [      P-1:0]               res_evt,
+    output lps_sweep_t                               sweep,
+    input  img_rd_req_t                              img_rd_req,
+    output img_rd_rsp_t                              img_rd_rsp
 );
 
-  typedef lps_grant_t [E-1:0] record_t;
+  typedef grant_t [E-1:0] record_t;
   typedef record_t [1:0] ring_row_t;
 
   if (P % 2 != 0) begin : g_odd_ports
@@ -89,14 +93,14 @@ module lps_voq_image
 
   localparam int unsigned INDEX_W = $clog2(P);
 
-  lps_img_rd_req_t              image_request;
-  logic            [     P-1:0] image_taken;
-  logic                         image_outside;
-  logic                         image_issue;
-  logic                         image_landing;
-  logic            [PORT_W-1:0] image_port;
-  lps_voq_entry_t  [     P-1:0] image_entries;
-  lps_voq_entry_t               image_selected;
+  img_rd_req_t                 image_request;
+  logic           [     P-1:0] image_taken;
+  logic                        image_outside;
+  logic                        image_issue;
+  logic                        image_landing;
+  logic           [PORT_W-1:0] image_port;
+  lps_voq_entry_t [     P-1:0] image_entries;
+  lps_voq_entry_t              image_selected;
 
   // The read waits for a spare cycle of its bank. An input number at or
   // above P has no bank and reads as zero at once.
@@ -167,7 +171,8 @@ module lps_voq_image
     end
 
     lps_voq_queue #(
-        .CFG(CFG)
+        .CFG     (CFG),
+        .rx_ops_t(rx_ops_t)
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -182,7 +187,8 @@ module lps_voq_image
     );
 
     lps_voq_prefetch #(
-        .CFG(CFG)
+        .CFG    (CFG),
+        .grant_t(grant_t)
     ) u_prefetch (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -203,7 +209,8 @@ module lps_voq_image
     );
 
     lps_voq_bank #(
-        .CFG(CFG)
+        .CFG    (CFG),
+        .grant_t(grant_t)
     ) u_bank (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -260,6 +267,7 @@ module lps_voq_image
         .data_t(ring_row_t)
     ) u_ring_ram (
         .clk  (clk),
+        .rst_n(rst_n),
         .re   (read_en),
         .raddr(read_pos),
         .rdata(read_row),

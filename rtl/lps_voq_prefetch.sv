@@ -6,32 +6,33 @@ module lps_voq_prefetch
   import lps_pkg::*;
   import lps_voq_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    localparam int unsigned E = CFG.engines
+    parameter  lps_cfg_t    CFG     = LPS_CFG_IQ64,
+    parameter  type         grant_t = lps_grant_t,
+    localparam int unsigned E       = CFG.engines
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic       [PHASE_W-1:0] phase,
-    input  logic       [  SEQ_W-1:0] slot_seq,
-    input  logic                     word_valid,
-    input  logic       [  SEQ_W-1:0] word_first,
-    input  logic       [  SEQ_W-1:0] word_seq,
-    input  logic                     link_down,
-    input  logic                     res_take,
-    input  logic                     res_done,
-    output logic                     res_ready,
-    output lps_grant_t [      E-1:0] res_grants,
-    output logic                     ring_re,
-    output logic       [  POS_W-1:0] ring_raddr,
-    input  logic                     ring_grant,
-    input  lps_grant_t [      E-1:0] ring_rdata
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic   [PHASE_W-1:0] phase,
+    input  logic   [  SEQ_W-1:0] slot_seq,
+    input  logic                 word_valid,
+    input  logic   [  SEQ_W-1:0] word_first,
+    input  logic   [  SEQ_W-1:0] word_seq,
+    input  logic                 link_down,
+    input  logic                 res_take,
+    input  logic                 res_done,
+    output logic                 res_ready,
+    output grant_t [      E-1:0] res_grants,
+    output logic                 ring_re,
+    output logic   [  POS_W-1:0] ring_raddr,
+    input  logic                 ring_grant,
+    input  grant_t [      E-1:0] ring_rdata
 );
 
   // ===========================================================================
   // Pointers
   // ===========================================================================
 
-  typedef lps_grant_t [E-1:0] record_t;
+  typedef grant_t [E-1:0] record_t;
 
   logic                         synced;
   logic    [         SEQ_W-1:0] res_ptr;

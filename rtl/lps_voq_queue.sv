@@ -6,13 +6,14 @@ module lps_voq_queue
   import lps_pkg::*;
   import lps_voq_pkg::*;
 #(
-    parameter lps_cfg_t CFG = LPS_CFG_IQ64,
-    localparam int unsigned E = CFG.engines
+    parameter  lps_cfg_t    CFG      = LPS_CFG_IQ64,
+    parameter  type         rx_ops_t = lps_rx_ops_t,
+    localparam int unsigned E        = CFG.engines
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic         [PHASE_W-1:0] phase,
-    input  lps_rx_ops_t                rx_ops,
+    input  rx_ops_t                    rx_ops,
     input  logic                       link_down,
     input  logic                       res_ready,
     output logic                       queue_full,

@@ -84,6 +84,8 @@ module lps_match_slice
       lps_rr_arb #(
           .N(P)
       ) u_arb (
+          .clk       (clk),
+          .rst_n     (rst_n),
           .req       (masked_req[o][t]),
           .start_mask(grant_mask[o]),
           .grant     (grant_onehot[o][t]),
@@ -147,6 +149,8 @@ module lps_match_slice
       lps_rr_arb #(
           .N(P)
       ) u_arb (
+          .clk       (clk),
+          .rst_n     (rst_n),
           .req       (offer[k][t]),
           .start_mask(accept_mask[I]),
           .grant     (accept_tier_onehot[k][t]),

@@ -21,6 +21,7 @@ module ram_tb;
   } entry_t;
 
   logic clk;
+  logic rst_n;
 
   initial begin
     clk = 1'b0;
@@ -52,6 +53,7 @@ module ram_tb;
       .data_t(wide_t)
   ) u_wide (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (wide_re),
       .raddr(wide_raddr),
       .rdata(wide_rdata),
@@ -65,6 +67,7 @@ module ram_tb;
       .data_t(entry_t)
   ) u_narrow (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (narrow_re),
       .raddr(narrow_raddr),
       .rdata(narrow_rdata),
@@ -78,6 +81,7 @@ module ram_tb;
       .data_t(wide_t)
   ) u_single (
       .clk  (clk),
+      .rst_n(rst_n),
       .ce   (single_ce),
       .we   (single_we),
       .addr (single_addr),
@@ -327,8 +331,10 @@ module ram_tb;
     for (int a = 0; a < NARROW_DEPTH; a++) narrow_known[a] = 1'b0;
     for (int a = 0; a < SINGLE_DEPTH; a++) single_known[a] = 1'b0;
 
+    rst_n = 1'b0;
     idle();
     step();
+    rst_n = 1'b1;
     directed_1r1w();
     directed_1rw();
     random_traffic();
