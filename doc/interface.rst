@@ -2,9 +2,6 @@
 Lipsia-SCH Interface Specification
 ==================================
 
-.. contents::
-   :depth: 2
-
 1. Design
 =========
 

@@ -74,7 +74,7 @@ and `eqy-mutants` are not part of the test command.
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verilator `-Wall` with the waivers of `rtl/lps_lint.vlt`, and slang, on both shipped builds |
+| `lint` | Verible format check of every RTL file with the settings in `rtl/lps_format.flags`, then Verilator `-Wall` with the waivers of `rtl/lps_lint.vlt` and slang on both shipped builds |
 | `elab` | slang undriven checks, then Yosys elaboration with latch, loop and driver checks, on both shipped builds |
 | `test` | Unit tests (CRC, RAM wrappers, register block, link receiver, VOQ image, matching engine), the reference model self-test, the top-level cases of every build and the mutants |
 | `test-top-BUILD` | The top-level cases of one build (iq8, cioq8, iq64, cioq2) |
