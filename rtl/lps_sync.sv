@@ -33,8 +33,17 @@ module lps_sync #(
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // Edges since reset are counted by a flop on the same asynchronous reset,
+  // because a reset pulse between two edges is not seen by disable iff.
+  logic [STAGES-1:0] filled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) filled <= '0;
+    else filled <= {filled[STAGES-2:0], 1'b1};
+  end
+
   a_stage_delay :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |-> ##STAGES q == $past(d, STAGES));
+  assert property (@(posedge clk) disable iff (!rst_n) filled[STAGES-1] |-> q == $past(d, STAGES));
 `endif
 
 endmodule
