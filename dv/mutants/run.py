@@ -42,7 +42,8 @@ DRAWS = [(1, "f63e6de783593566c68d3444cd8022de8e5c9644"),
          (31, "14b525c95a9d52d4db46624468068ee257c3839b"),
          (41, "249cc1e540c5db432a637eff2fafcb52a3da9a88"),
          (44, "53f34ebf2c826dd1a18f2363f61058528ebf9342"),
-         (45, "91532a95826b0d89ced6fdcd9bdf6e1c3b7a53e6")]
+         (45, "91532a95826b0d89ced6fdcd9bdf6e1c3b7a53e6"),
+         (46, "f6ca7d1128cc31d8e68e5d8acadfc6f200801f78")]
 
 
 def draw_commit(row):
