@@ -815,7 +815,10 @@ APB write of a control against          The cycle in which the control takes
 matching                                effect is free. In CIOQ2 it can take
                                         effect between the sampling of
                                         m\ :sup:`A`\ :sub:`s` and that of
-                                        m\ :sup:`B`\ :sub:`s`
+                                        m\ :sup:`B`\ :sub:`s`. LINK_CFG, R and
+                                        the force-down bit reach the link
+                                        state machines one ``clk`` cycle
+                                        after the register changes
 Image read port against bank traffic    The read uses a spare bank cycle and
                                         returns the count after some complete
                                         operation (order free)
