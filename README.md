@@ -9,6 +9,9 @@ and drives the crossbar configuration. The specification is
 [doc/interface.rst](doc/interface.rst), and the design review is
 [doc/design_review.rst](doc/design_review.rst).
 
+This is release 1.0. The BUILD_ID register and `sw/lps_regs.h` give version
+1.0.
+
 ## Block diagram
 
 ```
@@ -58,7 +61,13 @@ The features of the block, and what of each is built, are listed below.
 | Grant word encoding with CRC-16 and history ring writes | Built |
 | IQ64 XOFF | Built |
 | CIOQ2 second engine, credits gathered per slot, audits at bring-up, after ambiguous resolutions and from the bank sweep of an input that goes down | Built |
-| APB4 register file with handshake crossing, range check of CTRL.R | Built |
+| APB4 register file with handshake crossing, range check of CTRL.R, byte-lane writes, port registers read in phase 4 of a slot, BUILD_ID with version fields | Built |
+
+A core reset clears the crossbar delay line, so the cells of grants that
+departed before the reset find no configuration and are dropped at the
+crossbar. This is the specified outcome of a core reset (specification,
+section 12). The line cards keep every other cell, and the snapshots restore
+the image after bring-up.
 
 ## Build and test
 
@@ -190,7 +199,7 @@ The verification items are listed in the following table.
 | Item | Where | State |
 |---|---|---|
 | Reference model, written from the specification only | `dv/model` | Runs in every top-level case, self-test in `test-model` |
-| Top-level testbench with line cards, links with delay and error injection, crossbar, egress buffers, credit check and an end-of-run comparison of every CREDIT register | `dv/tb`, `dv/tests/cases` | 96 cases on four builds (52 iq8, 36 cioq8, 5 iq64, 3 cioq2), no known failures |
+| Top-level testbench with line cards, links with delay and error injection, crossbar, egress buffers, credit check, and a register model that predicts every APB read, CREDIT and PORT_STATUS included during traffic | `dv/tb`, `dv/tests/cases` | 108 cases on four builds (57 iq8, 43 cioq8, 5 iq64, 3 cioq2), no known failures |
 | Protocol models of the control link and the image pipeline | `dv/protocol` | `make model`, outside CI. Their counterexamples are cases |
 | VOQ image unit testbench with its own model | `dv/unit/voq_image` | In `make test` |
 | Register block and link receiver unit testbenches | `dv/unit/csr` | In `make test` |
@@ -198,21 +207,18 @@ The verification items are listed in the following table.
 | Matching engine unit testbench with its own implementation of the algorithm, at 8 and 64 ports | `dv/unit/match` | In `make test` |
 | Formal proofs of request and match at 4 ports and 2 classes, with one and two engines | `dv/formal` | In `make formal` |
 | Line, branch and cover-point coverage | `dv/coverage` | In `make coverage` |
-| Gate-level checks of the iq8 netlist | `dv/gls` | `make gls`, outside CI. The check from X passes. The top-level case on the netlist has not been run |
+| Simulation models of the ASAP7 fake macros, checked against the pins of their LEF and Liberty views, and the RAM wrapper unit test run on them | `dv/gls/macros` | Pin check in `make gls`. Unit test `test-unit-ram-macros` in `make test` |
+| Gate-level checks of the iq8 netlist with its RAMs as fake macros | `dv/gls` | `make gls`, outside CI. The check from X in Icarus passes, and all 52 iq8 cases of this netlist's build pass on it in Verilator |
 | Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 25 killed, 4 proved equivalent by eqy, 1 waived as equivalent (M05) in `dv/mutants/known.tsv` |
 
 ## Known issues
 
-The following items are open. Each line gives the reason.
+The following items are open. Each line gives the reason. None of them is a
+loss, duplication or corruption of cells or a hang.
 
 | Item | Reason |
 |---|---|
-| The timing of both builds holds before placement only, and on the RTL before the registered phase strobes of lps_req, lps_match and lps_credit and the lps_credit return fix | The synthesis runs took two and three hours and were started before those changes. The two worst paths of each build cross kept-module boundaries that abc does not buffer (`up_thresh` of lps_csr to the 64 link receivers, and `rtt_max` to the crossbar lines), so they must be confirmed after buffering at placement. The hold slack of -31 ps uses ideal clocks and is repaired at clock-tree synthesis, which has not been run (`syn/README.rst`) |
-| CIOQ2 meets 480 MHz before placement by 12 ps only | The worst path starts at `up_thresh` of lps_csr, which one inverter drives to 191 loads in the 64 link receivers across kept-module boundaries (1,125 ps). A registered copy of the threshold in each link receiver would remove it and has not been built |
+| The 64-port builds are timed before placement only | They are far above the size that the layout flow takes in one run, so `make pnr` lays out the units at full size or at 8 ports (`syn/README.rst`). The hold slack of -31 ps of `make synth` uses ideal clocks and is repaired at clock-tree synthesis in the unit layouts |
+| The CIOQ2 build was synthesized on the RTL before the register-block changes | The port registers read in phase 4, the type parameters and the clock ports of the assertions came after the CIOQ2 run started. The IQ64 build was synthesized again on the release RTL |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
-| M05 is waived as equivalent without a proof | It takes the port read data one core cycle earlier within the same access, which the specification does not tell apart. The eqy proofs cover the formal and 8-port configurations only, because Yosys does not finish reading the 64-port units within 20 minutes |
-| CI needs at least an hour on 2 cores, above the half-hour aim | The targets add up to about 125 CPU minutes. The mutants take about 43, the two 64-port testbenches about 29 and the two Yosys elaborations of the 64-port builds about 20 |
-| Layout (`make pnr`) is not built, and no top-level case has run on a netlist | The Verilator build of the iq8 netlist with its 14 RAM blocks needs about 2.5 GB a block and was stopped unfinished. The check from X in Icarus passes on that netlist (`dv/gls/README.rst`) |
-| The outcome of an APB write with every `pstrb` bit low, of an IMG_SEL input at or above *P* and of a CREDIT read in IQ64 is neither specified nor tested | Found while writing the top-level cases. The CREDIT registers are compared with the model at the end of every cioq8 case, not during traffic |
-| A core reset drops the cells of grants already departed | The crossbar delay line restarts empty, so those cells find no configuration. The specification states it in section 12 |
-| The fake RAM macros have no simulation model of their own | The wrappers map to them under `LPS_ASAP7_MACROS`, which only synthesis uses. The gate-level netlist of `make gls` holds its RAMs in flops instead |
+| The gate-level case runs on the iq8 netlist only | cioq8 and the 64-port builds have not been run on a netlist, and both netlist simulations use zero delays (`dv/gls/README.rst`) |
