@@ -12,14 +12,36 @@ YOSYS     ?= yosys
 
 TEST_TARGETS :=
 
+# -----------------------------------------------------------------------------
+# compiler cache
+# -----------------------------------------------------------------------------
+
+# The cache is kept in the build folder, so that it works with an empty HOME.
+# Paths below the worktree are hashed relative to it, so the mutant copies
+# under $(BUILD)/mutants hit the objects of the main builds.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE          := ccache
+export CCACHE_DIR        ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR    ?= $(CURDIR)
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
+# Verilator would join its C++ into a few large files. Each file is compiled
+# on its own instead, so that a mutant build gets every file that its change
+# leaves alone from the cache.
+VERILATOR_SPLIT := --output-groups 0
+
 .PHONY: all lint elab test clean
 all: lint elab test
 
 include $(wildcard dv/*.mk)
 include $(wildcard syn/*.mk)
 
-# mutants run after every other test, so that a failing case shows first
-TEST_TARGETS += test-mutants
+# The top-level cases start first, because the 64-port builds are the
+# longest chain. The mutants run after every other test, so that a failing
+# case shows first.
+TEST_TARGETS := test-top $(filter-out test-top,$(TEST_TARGETS)) test-mutants
 
 ifneq ($(filter test,$(MAKECMDGOALS)),)
 test-mutants: | $(filter-out test-mutants,$(TEST_TARGETS))

@@ -103,24 +103,28 @@ def build_env(work):
     """Environment of a mutant build, with ccache where it is installed.
 
     Every mutant compiles the same testbench and mostly the same model code,
-    so a shared compiler cache saves most of each build.
+    so a shared compiler cache saves most of each build. Under make the cache
+    of the main builds is taken over, otherwise one is kept in the work folder.
     """
     env = dict(os.environ)
     if shutil.which("ccache"):
         env["OBJCACHE"] = "ccache"
-        env["CCACHE_DIR"] = str(work / "ccache")
-        env["CCACHE_BASEDIR"] = str(work)
+        env.setdefault("CCACHE_DIR", str(work / "ccache"))
+        env.setdefault("CCACHE_BASEDIR", str(work))
         env["CCACHE_NOHASHDIR"] = "1"
         env["CCACHE_SLOPPINESS"] = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
     return env
 
 
+def make_command(tree, target):
+    return ["make", "-C", str(tree), "BUILD=build", "JOBS=1", target]
+
+
 def run_unit(row, tree, work, minutes):
     """Run a unit testbench target against the mutant. Its failure kills it."""
     try:
-        test = subprocess.run(["make", "-C", str(tree), "BUILD=build", "JOBS=1", row["test"]],
-                              capture_output=True, text=True, timeout=minutes * 60,
-                              env=build_env(work))
+        test = subprocess.run(make_command(tree, row["test"]), capture_output=True, text=True,
+                              timeout=minutes * 60, env=build_env(work))
     except subprocess.TimeoutExpired:
         return "timeout"
     (tree.parent / "test.log").write_text(test.stdout + test.stderr)
@@ -198,9 +202,8 @@ def run(row, work, minutes, wide=False):
     if not case.exists():
         return "no-case"
     build = case_build(case)
-    make = subprocess.run(["make", "-C", str(tree), "BUILD=build", "JOBS=1",
-                           f"build/tb/{build}/Vtop"], capture_output=True, text=True,
-                          env=build_env(work))
+    make = subprocess.run(make_command(tree, f"build/tb/{build}/Vtop"), capture_output=True,
+                          text=True, env=build_env(work))
     (tree.parent / "build.log").write_text(make.stdout + make.stderr)
     if make.returncode != 0:
         return "no-build"
@@ -241,9 +244,11 @@ def main():
         result = run(row, work, args.minutes, args.wide)
         return result, time.monotonic() - start
 
+    # The proofs take longest, so they are started first.
     work = pathlib.Path(args.work)
+    started = sorted(rows, key=lambda row: row["test"] != "eqy")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        outcomes = dict(zip([row["id"] for row in rows], pool.map(timed, rows)))
+        outcomes = dict(zip([row["id"] for row in started], pool.map(timed, started)))
     results = {name: result for name, (result, _) in outcomes.items()}
 
     failed = 0
