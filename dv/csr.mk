@@ -12,7 +12,8 @@ LINK_SRCS  := rtl/lps_pkg.sv rtl/lps_link_rx.sv dv/unit/csr/link_rx_tb.sv
 # The C++ is compiled without optimization, because a run takes well under a
 # second while an optimized build takes minutes.
 CSR_VFLAGS := --binary --assert --timing --timescale 1ps/1ps --no-sched-zero-delay \
-              --x-initial unique --x-assign unique -j $(JOBS) -MAKEFLAGS OPT_FAST=-O0
+              --x-initial unique --x-assign unique -j $(JOBS) -MAKEFLAGS OPT_FAST=-O0 \
+              $(VERILATOR_SPLIT)
 
 CSR_ENGINES_iq8   := 1
 CSR_ENGINES_cioq8 := 2

@@ -10,8 +10,8 @@ TOP_SRCS   := $(sort $(wildcard dv/tb/*.cpp)) \
 TOP_HDRS   := $(wildcard dv/tb/*.h dv/model/*.h) sw/lps_regs.h
 TOP_RUN    := +verilator+rand+reset+2
 
-# builds: the two shipped ones and the reduced 8-port test builds
-TOP_BUILDS        := iq8 cioq8 iq64 cioq2
+# builds, longest first: the two shipped ones and the reduced 8-port test builds
+TOP_BUILDS        := cioq2 iq64 cioq8 iq8
 TOP_PORTS_iq8     := 8
 TOP_PORTS_cioq8   := 8
 TOP_PORTS_iq64    := 64
@@ -33,7 +33,7 @@ TOP_RTL_cioq8     := $(TOP_TEST_FILES) --top-module lps_test_top -GENGINES=2
 # the cases gain almost nothing.
 TOP_VFLAGS := --cc --exe --build --assert -j $(JOBS) \
               --x-initial unique --x-assign unique --prefix Vtop -o Vtop \
-              --output-split-cfuncs 5000 \
+              --output-split-cfuncs 5000 $(VERILATOR_SPLIT) \
               -MAKEFLAGS OPT_FAST=-O1 \
               -CFLAGS "-std=c++17 -Wall -Wextra" \
               -CFLAGS "-I$(abspath dv/tb) -I$(abspath dv/model) -I$(abspath sw)"
@@ -58,6 +58,12 @@ $(TOP_DIR)/%/Vtop: $(wildcard rtl/*.sv rtl/*.f) dv/tb/lps_test_top.sv $(TOP_SRCS
 	  -CFLAGS -DLPS_BUILD_NAME=\\\"$*\\\" \
 	  rtl/lps_lint.vlt $(TOP_RTL_$*) $(abspath $(TOP_SRCS)) > $(@D).log 2>&1 || \
 	  { tail -50 $(@D).log; exit 1; }
+
+# When one make runs both, iq64 waits for cioq2 as a prerequisite instead of
+# on the lock, so that no job slot is held by a build that cannot start.
+ifneq ($(filter test test-top,$(MAKECMDGOALS)),)
+$(TOP_DIR)/iq64/Vtop: | $(TOP_DIR)/cioq2/Vtop
+endif
 
 # -----------------------------------------------------------------------------
 # Cases, run in parallel and reported in order

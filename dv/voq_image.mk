@@ -11,7 +11,8 @@ VOQ_BUILDS    := iq8 cioq8
 # The C++ is compiled without optimization, because the build takes far longer
 # than the sequences.
 VOQ_VFLAGS    := --binary --assert --timing --timescale 1ps/1ps \
-                 --x-initial unique --x-assign unique -j $(JOBS) -MAKEFLAGS OPT_FAST=-O0
+                 --x-initial unique --x-assign unique -j $(JOBS) -MAKEFLAGS OPT_FAST=-O0 \
+                 $(VERILATOR_SPLIT)
 
 VOQ_ENGINES_iq8   := 1
 VOQ_ENGINES_cioq8 := 2
