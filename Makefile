@@ -18,7 +18,7 @@ TEST_TARGETS :=
 # -----------------------------------------------------------------------------
 
 # The cache is kept in the build folder, so that it works with an empty HOME.
-# Paths below the worktree are hashed relative to it, so the mutant copies
+# Paths below the repository are hashed relative to it, so the mutant copies
 # under $(BUILD)/mutants hit the objects of the main builds.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE          := ccache

@@ -89,33 +89,56 @@ and `eqy-mutants` are not part of the test command.
 `.ci/run` installs what is missing (g++, make, Python, ccache and flock from
 Debian), then runs `make -j lint elab` and `make -j test coverage formal` with
 one job per core. Independent targets run side by side, each printing its
-output in one piece. The mutants start after the other tests, and only one
-64-port testbench build runs at a time.
+output in one piece. The top-level cases start first, because the two 64-port
+testbench builds form the longest chain. Only one of them is built at a time,
+cioq2 before iq64. The mutants start after the other tests, with their eqy
+proofs first.
 
-The whole of `.ci/run` passed from a clean clone with an empty HOME, pinned
-to 6 cores of a shared 8-core machine, in 26.0 minutes (99 CPU minutes).
-It has not been timed on 2 cores with these settings. The CPU time (user and
-system) of each target is listed in the following table. Each target was run
-alone from a clean clone with an empty compiler cache, pinned to two cores of
-the same machine while other jobs kept its load at about 15, so CPU time is
-the figure to compare. Figures marked (1) were taken on one core. Targets
-marked (2) were measured with the earlier compiler flags (top-level
-testbenches at -O2, register block and VOQ image testbenches at -Os).
+Every C++ compile goes through ccache, whose cache is placed in
+`build/ccache` so that it needs no HOME. Verilator compiles each generated
+file on its own (`--output-groups 0`) instead of joining them into a few
+large ones. A mutant build therefore compiles only the generated files that
+its change touches, and takes the others, the testbench and the reference
+model from the main builds. No case, mutant, proof or check is left out for
+speed, and the C++ compiler flags are unchanged.
+
+The aim is a whole `.ci/run` from a clean clone with an empty HOME in at most
+30 minutes on 8 cores and at most 60 minutes on 2 cores. Pinned to 2 cores
+(`taskset -c 0,1`) of the shared 8-core machine, it passed in 33.1 minutes
+and 64 CPU minutes (user and system). The load average of the machine stayed
+between 6 and 9 during the run, its own two jobs included. The 8-core time
+has not been measured since the changes.
+
+The CPU time (user and system) of each target is listed in the following
+table. Each target was run with `JOBS=1` from a clean clone with an empty
+HOME, two targets at a time and unpinned, with a load average of 7 to 8 on
+the same machine. `test-mutants` ran after the other tests, so that it found
+their objects in the cache as it does in `.ci/run`.
 
 | Target | CPU time (s) |
 |---|---|
-| `lint-iq64`, `lint-cioq2` | 39, 55 |
-| `elab-iq64` (1), `elab-cioq2` | 548, 646 |
-| `test-unit-crc`, `test-unit-ram`, `test-model` | 29, 23, 11 |
-| `test-unit-csr` (1), `test-unit-match` (1), `test-unit-voq-image` (1) | 177, 222, 120 |
-| `test-top-iq8` (1), `test-top-cioq8` (1) | 110, 126 |
-| `test-top-iq64` (1), `test-top-cioq2` (2) | 584, 1,136 |
-| `test-mutants` (2) | 2,560 |
-| `coverage` (2) | 940 |
-| `formal` | 169 |
+| `lint-format`, `lint-iq64`, `lint-cioq2` | 1, 39, 52 |
+| `elab-iq64`, `elab-cioq2` | 249, 273 |
+| `test-unit-crc`, `test-unit-ram`, `test-unit-ram-macros`, `test-model` | 19, 14, 5, 8 |
+| `test-unit-csr`, `test-unit-match`, `test-unit-voq-image` | 113, 154, 73 |
+| `test-top-iq8`, `test-top-cioq8` | 82, 137 |
+| `test-top-iq64`, `test-top-cioq2` | 413, 594 |
+| `test-mutants` | 888 |
+| `coverage` | 557 |
+| `formal` | 163 |
 
-The targets add up to about 125 CPU minutes, so a 2-core run needs at least
-an hour of wall time.
+The targets add up to about 64 CPU minutes. The earlier table added up to 125.
+It was taken on older RTL, partly with earlier compiler flags, pinned to two
+cores at a load of about 15, and its figures cannot be compared one by one
+with these. Measured back to back on the same table of 30 rows,
+`test-mutants` took 1,238 CPU seconds before the changes and 898 with the
+shared cache and split files. A
+build with an empty cache takes longer than one without ccache (75 against
+60 s for the iq8 testbench). Within one run only the mutants gain from the
+cache, and the cost on the 64-port builds has not been measured. Yosys
+elaboration was also tried with the process lowering of `read_slang` turned
+off, which skips its constant folding. The driver and loop checks then took
+293 s instead of 127 s on IQ64, so it was not kept.
 
 A case that fails and is listed in `dv/tests/known_failures.txt` is printed
 as a known failure and does not fail `make test`. Every such case is also in
