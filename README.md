@@ -78,14 +78,14 @@ SymbiYosys, eqy, Verible and g++. The test command is:
 make lint elab test coverage formal
 ```
 
-The make targets are listed in the following table. `synth`, `gls`, `model`
-and `eqy-mutants` are not part of the test command.
+The make targets are listed in the following table. `synth`, `pnr`, `gls`,
+`model` and `eqy-mutants` are not part of the test command.
 
 | Target | What it runs |
 |---|---|
 | `lint` | Verible format check of every RTL file with the settings in `rtl/lps_format.flags`, then Verilator `-Wall` with the waivers of `rtl/lps_lint.vlt` and slang on both shipped builds |
 | `elab` | slang undriven checks, then Yosys elaboration with latch, loop and driver checks, on both shipped builds |
-| `test` | Unit tests (CRC, RAM wrappers, register block, link receiver, VOQ image, matching engine), the reference model self-test, the top-level cases of every build and the mutants |
+| `test` | Unit tests (CRC, RAM wrappers on their own models and on the fake-macro models, register block, link receiver, VOQ image, matching engine), the reference model self-test, the top-level cases of every build and the mutants |
 | `test-top-BUILD` | The top-level cases of one build (iq8, cioq8, iq64, cioq2) |
 | `coverage` | Line, branch and cover-point coverage of the iq8 and cioq8 cases and the unit testbenches (`dv/coverage/README.rst`) |
 | `formal` | SymbiYosys proofs of one-to-one matching, count safety and the service bound at 4 ports and 2 classes, and the same properties as concurrent SVA in Verilator (`dv/formal/README.rst`) |
@@ -93,7 +93,8 @@ and `eqy-mutants` are not part of the test command.
 | `eqy-mutants` | The eqy proofs of the equivalent mutant rows in the 8-port configurations |
 | `model` | The Murphi models of the control link and the image pipeline (needs Rumur, `apt-get install rumur`) |
 | `synth` | ASAP7 synthesis through the OpenROAD flow and slow-corner timing (see `syn/README.rst`) |
-| `gls` | Synthesis of the iq8 configuration with every RAM in flops, the check from X after reset in Icarus and one top-level case on the netlist in Verilator (`dv/gls/README.rst`) |
+| `gls` | Pin check of the fake-macro models, synthesis of the iq8 configuration with its RAMs as ASAP7 fake macros, the check from X after reset in Icarus, and the iq8 cases on the netlist in Verilator (`dv/gls/README.rst`) |
+| `pnr` | Layout of the units through the OpenROAD flow at the slow and fast corners, and a summary of every run (`syn/README.rst`) |
 
 `.ci/run` installs what is missing (g++, make, Python, ccache and flock from
 Debian), then runs `make -j lint elab` and `make -j test coverage formal` with
@@ -204,16 +205,18 @@ The implementation figures below were measured on the shipped builds at
 |---|---|---|
 | Flops per matching engine | Yosys `stat` of `lps_match` at 64 ports | 19,201 |
 | Verilator lint, C++ size and conversion time | `make lint` | 45 to 65 MB, 30 to 50 s per build |
-| IQ64 cells, flops and macros | `make synth-iq64` | 1,557,087 cells, 121,086 flops, 113 macros |
-| IQ64 worst setup slack, slow corner, before placement | `make synth-iq64` | 223 ps, total negative slack 0 |
-| IQ64 worst hold slack, ideal clocks, before placement | `make synth-iq64` | -31 ps |
-| CIOQ2 cells, flops and macros | `make synth-cioq2` | 2,467,125 cells, 165,262 flops, 132 macros |
-| CIOQ2 worst setup slack, slow corner, before placement | `make synth-cioq2` | 12 ps, total negative slack 0 |
+| IQ64 cells, flops and macros, release RTL | `make synth-iq64` | 1,555,622 cells, 123,225 flops, 113 macros |
+| IQ64 worst setup slack, slow corner, before placement | `make synth-iq64` | 695 ps, total negative slack 0 |
+| IQ64 worst hold slack, ideal clocks, before placement | `make synth-iq64` | -38 ps |
+| CIOQ2 cells, flops and macros, RTL of commit 0a422ce | `make synth-cioq2` | 2,507,254 cells, 167,430 flops, 132 macros |
+| CIOQ2 worst setup slack, slow corner, before placement | `make synth-cioq2` | 695 ps, total negative slack 0 |
 | CIOQ2 worst hold slack, ideal clocks, before placement | `make synth-cioq2` | -31 ps |
 | CIOQ2 lps_credit alone, worst setup slack with 625 ps of input delay | `make synth-credit_cioq2` | 453 ps, 337,644 cells |
 | Full grant and accept iteration of 64 x 64 ports | `make synth-slice`, slow corner, before placement | 1,327 ps against 2,083 ps, grant half 794 ps |
-| iq8 netlist with every RAM in flops | `make gls-synth` | 411,920 cells |
-| Control outputs of the iq8 netlist after reset from X, Icarus | `make gls-xcheck` | every one known in 1,200 `clk` and 240 `pclk` cycles |
+| iq8 netlist with its RAMs as 15 ASAP7 fake macros, release RTL | `make gls-synth` | 87,529 cells |
+| Control outputs of the iq8 netlist after reset from X, Icarus, with the fake-macro models | `make gls-xcheck` | every one known in 1,200 `clk` and 240 `pclk` cycles |
+| iq8 cases on the netlist in Verilator, compared slot by slot with the reference model | `make gls-cases` | 57 of 57 pass |
+| Whole `make gls` from an empty build folder | `make gls` | 9 min 30 s wall, 2.2 GB peak |
 
 ## Verification
 
@@ -231,7 +234,7 @@ The verification items are listed in the following table.
 | Formal proofs of request and match at 4 ports and 2 classes, with one and two engines | `dv/formal` | In `make formal` |
 | Line, branch and cover-point coverage | `dv/coverage` | In `make coverage` |
 | Simulation models of the ASAP7 fake macros, checked against the pins of their LEF and Liberty views, and the RAM wrapper unit test run on them | `dv/gls/macros` | Pin check in `make gls`. Unit test `test-unit-ram-macros` in `make test` |
-| Gate-level checks of the iq8 netlist with its RAMs as fake macros | `dv/gls` | `make gls`, outside CI. The check from X in Icarus passes, and all 52 iq8 cases of this netlist's build pass on it in Verilator |
+| Gate-level checks of the iq8 netlist with its RAMs as fake macros | `dv/gls` | `make gls`, outside CI. On the release RTL the check from X in Icarus passes, and all 57 iq8 cases pass on the netlist in Verilator |
 | Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 25 killed, 4 proved equivalent by eqy, 1 waived as equivalent (M05) in `dv/mutants/known.tsv` |
 
 ## Known issues
