@@ -1,0 +1,81 @@
+# =============================================================================
+# pnr.mk : ASAP7 unit layout at both corners
+# =============================================================================
+
+PNR_DIR             := $(abspath $(BUILD))/pnr
+PNR_SDC             := $(abspath syn/lps_asap7.sdc)
+PNR_STA             := $(abspath syn/pnr_sta.tcl)
+PNR_SOURCES_FULL    := $(abspath $(shell cat rtl/lps_iq64.f))
+PNR_SOURCES_SMALL   := $(PNR_SOURCES_FULL) $(abspath syn/lps_pnr_units.sv)
+
+# -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+
+# IQ64 units that stay under about 40,000 cells, at full size
+PNR_FULL_UNITS      := grant_tx csr voq_bank align link_rx
+
+# matrix units through the 8-port wrappers of lps_pnr_units.sv
+PNR_SMALL_UNITS     := match_iq8 match_cioq8 req_iq8 req_cioq8 credit_iq8 credit_cioq8 \
+                       voq_image_iq8
+
+# lps_link_rx and lps_align go last, so that a parallel make starts them last
+PNR_UNITS           := $(filter-out link_rx align,$(PNR_FULL_UNITS)) $(PNR_SMALL_UNITS) \
+                       align link_rx
+
+$(foreach unit,$(PNR_FULL_UNITS),$(eval PNR_SOURCES_$(unit) := $(PNR_SOURCES_FULL)))
+$(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_SOURCES_$(unit) := $(PNR_SOURCES_SMALL)))
+$(foreach unit,$(PNR_UNITS),$(eval PNR_TOP_$(unit) := lps_$(unit)))
+
+# -----------------------------------------------------------------------------
+# Floorplans
+# -----------------------------------------------------------------------------
+
+# flow variables given per unit on the flow command line
+
+# lps_grant_tx has 8,533 ports, and the pin placer needs about 830 um of
+# perimeter for them at its default spacing. The die is sized for the pins,
+# so the cells fill only about 7% of it.
+PNR_ARGS_grant_tx   := CORE_UTILIZATION= DIE_AREA="0 0 240 240" CORE_AREA="2 2 238 238"
+PNR_ARGS_csr        :=
+PNR_ARGS_voq_bank   :=
+PNR_ARGS_align      :=
+PNR_ARGS_link_rx    :=
+
+# -----------------------------------------------------------------------------
+# Flow
+# -----------------------------------------------------------------------------
+
+# As in synth.mk, the flow gets a clean make environment and a short TMPDIR.
+pnr_flow = cd $(PNR_DIR)/$(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(2) \
+           make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/$(1)/config.mk \
+           SYN_TOP=$(PNR_TOP_$(1)) SYN_NAME=$(1) SYN_SDC=$(PNR_SDC) \
+           SYN_SOURCES="$(PNR_SOURCES_$(1))" SYN_PARAMS= $(PNR_ARGS_$(1))
+
+.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-sta-,$(PNR_UNITS))
+
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+	$(MAKE) pnr-report
+
+pnr-report:
+	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
+
+# -----------------------------------------------------------------------------
+# One unit: the whole flow from a clean folder, then the summary
+# -----------------------------------------------------------------------------
+
+$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*
+	cat syn/asap7.cfg syn/pnr.cfg > $(PNR_DIR)/$*/config.mk
+	$(call pnr_flow,$*,/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt) finish \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
+	$(MAKE) pnr-sta-$*
+
+# report only, on the last routed design
+$(addprefix pnr-sta-,$(PNR_UNITS)): pnr-sta-%:
+	rm -f $(PNR_DIR)/$*/pnr.rpt
+	$(call pnr_flow,$*) run RUN_SCRIPT=$(PNR_STA) PNR_REPORT=$(PNR_DIR)/$*/pnr.rpt \
+	  > $(PNR_DIR)/$*/sta.log 2>&1 || { tail -20 $(PNR_DIR)/$*/sta.log; exit 1; }
+	python3 syn/pnr_report.py $(PNR_DIR)/$*
