@@ -33,6 +33,22 @@ if {[llength [get_ports -quiet pclk]] > 0} {
 # a timing update within five minutes with delays on all of them.
 set slice [expr {[llength [get_ports -quiet req_ahead_in*]] > 0}]
 
+# At layout (LPS_PORT_REFERENCE set) the port delays are taken from the clock
+# arrival at one flop of the design. The units on the other side of a port
+# share the clock tree, so a port delay from the ideal edge would leave every
+# input short of the whole insertion delay for hold.
+proc port_reference {clock} {
+  if {![info exists ::env(LPS_PORT_REFERENCE)] || $::env(LPS_PORT_REFERENCE) != 1} {
+    return {}
+  }
+  foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+    if {![get_property [get_cells -of_objects $pin] is_macro]} {
+      return [list -reference_pin $pin]
+    }
+  }
+  error "lps_asap7.sdc: no flop on $clock to take the port delays from"
+}
+
 if {!$slice} {
   # core ports are every port that is not a clock, a reset or on the APB
   set other_ports [concat $clock_ports $reset_ports $apb_inputs $apb_outputs]
@@ -46,16 +62,20 @@ if {!$slice} {
     set port
   }]
 
-  set_input_delay  -max [expr {$port_share * $clk_period}] -clock clk $core_inputs
-  set_input_delay  -min 0                                  -clock clk $core_inputs
-  set_output_delay -max [expr {$port_share * $clk_period}] -clock clk $core_outputs
-  set_output_delay -min 0                                  -clock clk $core_outputs
+  set clk_reference [port_reference clk]
+
+  set_input_delay  -max [expr {$port_share * $clk_period}] -clock clk {*}$clk_reference $core_inputs
+  set_input_delay  -min 0                                  -clock clk {*}$clk_reference $core_inputs
+  set_output_delay -max [expr {$port_share * $clk_period}] -clock clk {*}$clk_reference $core_outputs
+  set_output_delay -min 0                                  -clock clk {*}$clk_reference $core_outputs
 
   if {[llength [get_ports -quiet pclk]] > 0} {
-    set_input_delay  -max [expr {$port_share * $pclk_period}] -clock pclk $apb_inputs
-    set_input_delay  -min 0                                   -clock pclk $apb_inputs
-    set_output_delay -max [expr {$port_share * $pclk_period}] -clock pclk $apb_outputs
-    set_output_delay -min 0                                   -clock pclk $apb_outputs
+    set pclk_reference [port_reference pclk]
+
+    set_input_delay  -max [expr {$port_share * $pclk_period}] -clock pclk {*}$pclk_reference $apb_inputs
+    set_input_delay  -min 0                                   -clock pclk {*}$pclk_reference $apb_inputs
+    set_output_delay -max [expr {$port_share * $pclk_period}] -clock pclk {*}$pclk_reference $apb_outputs
+    set_output_delay -min 0                                   -clock pclk {*}$pclk_reference $apb_outputs
   }
 
   set_input_delay  -max 0 -clock clk $reset_ports

@@ -39,8 +39,14 @@ $(foreach unit,$(PNR_UNITS),$(eval PNR_TOP_$(unit) := lps_$(unit)))
 PNR_ARGS_grant_tx   := CORE_UTILIZATION= DIE_AREA="0 0 240 240" CORE_AREA="2 2 238 238"
 PNR_ARGS_csr        :=
 PNR_ARGS_voq_bank   :=
-PNR_ARGS_align      :=
 PNR_ARGS_link_rx    :=
+
+# lps_align places 17 macros and has about 4,800 ports, so it gets a die with
+# room for both rather than one sized from the cell area.
+PNR_ARGS_align      := CORE_UTILIZATION= DIE_AREA="0 0 180 180" CORE_AREA="2 2 178 178"
+
+# the 8-port units are small and port-heavy
+$(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_ARGS_$(unit) := CORE_UTILIZATION=30))
 
 # -----------------------------------------------------------------------------
 # Flow
@@ -50,7 +56,7 @@ PNR_ARGS_link_rx    :=
 pnr_flow = cd $(PNR_DIR)/$(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(2) \
            make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/$(1)/config.mk \
            SYN_TOP=$(PNR_TOP_$(1)) SYN_NAME=$(1) SYN_SDC=$(PNR_SDC) \
-           SYN_SOURCES="$(PNR_SOURCES_$(1))" SYN_PARAMS= $(PNR_ARGS_$(1))
+           SYN_SOURCES="$(PNR_SOURCES_$(1))" SYN_PARAMS= LPS_PORT_REFERENCE=1 $(PNR_ARGS_$(1))
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-sta-,$(PNR_UNITS))
 
