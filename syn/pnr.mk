@@ -5,6 +5,7 @@
 PNR_DIR             := $(abspath $(BUILD))/pnr
 PNR_SDC             := $(abspath syn/lps_asap7.sdc)
 PNR_STA             := $(abspath syn/pnr_sta.tcl)
+PNR_REPAIR          := $(abspath syn/pnr_repair.tcl)
 PNR_SOURCES_FULL    := $(abspath $(shell cat rtl/lps_iq64.f))
 PNR_SOURCES_SMALL   := $(PNR_SOURCES_FULL) $(abspath syn/lps_pnr_units.sv)
 
@@ -56,7 +57,8 @@ $(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_ARGS_$(unit) := CORE_UTILIZATION=30
 pnr_flow = cd $(PNR_DIR)/$(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(2) \
            make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/$(1)/config.mk \
            SYN_TOP=$(PNR_TOP_$(1)) SYN_NAME=$(1) SYN_SDC=$(PNR_SDC) \
-           SYN_SOURCES="$(PNR_SOURCES_$(1))" SYN_PARAMS= LPS_PORT_REFERENCE=1 $(PNR_ARGS_$(1))
+           SYN_SOURCES="$(PNR_SOURCES_$(1))" SYN_PARAMS= LPS_PORT_REFERENCE=1 \
+           PRE_CTS_TCL=$(PNR_REPAIR) PRE_GLOBAL_ROUTE_TCL=$(PNR_REPAIR) $(PNR_ARGS_$(1))
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-sta-,$(PNR_UNITS))
 
