@@ -43,11 +43,10 @@ PNR_ARGS_voq_bank   :=
 PNR_ARGS_link_rx    :=
 
 # lps_align places 17 macros and has about 4,800 ports, so it gets a die with
-# room for both rather than one sized from the cell area. The macro placer
-# put the macros against the die edge, where the input buffers of the pins
-# then found no rows. A fence keeps the macros 28 um inside the core.
-PNR_ARGS_align      := CORE_UTILIZATION= DIE_AREA="0 0 180 180" CORE_AREA="2 2 178 178" \
-                       RTLMP_FENCE_LX=30 RTLMP_FENCE_LY=30 RTLMP_FENCE_UX=150 RTLMP_FENCE_UY=150
+# room for both rather than one sized from the cell area. Its macros are
+# placed by pnr_align_macros.tcl.
+PNR_ARGS_align      := CORE_UTILIZATION= DIE_AREA="0 0 200 200" CORE_AREA="2 2 198 198" \
+                       MACRO_PLACEMENT_TCL=$(abspath syn/pnr_align_macros.tcl)
 
 # the 8-port units are small and port-heavy
 $(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_ARGS_$(unit) := CORE_UTILIZATION=30))
