@@ -46,7 +46,10 @@ proc port_reference {clock} {
       return [list -reference_pin $pin]
     }
   }
-  error "lps_asap7.sdc: no flop on $clock to take the port delays from"
+
+  # A design without flops on the clock (lps_credit in IQ configurations)
+  # has no clock tree, so its ports keep the ideal edge.
+  return {}
 }
 
 if {!$slice} {
