@@ -51,6 +51,10 @@ PNR_ARGS_align      := CORE_UTILIZATION= DIE_AREA="0 0 200 200" CORE_AREA="2 2 1
 # the 8-port units are small and port-heavy
 $(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_ARGS_$(unit) := CORE_UTILIZATION=30))
 
+# lps_credit holds no flops in IQ configurations. Its 966 ports need about
+# 93 um of perimeter, which its 362 cells do not give at 30%.
+PNR_ARGS_credit_iq8 := CORE_UTILIZATION= DIE_AREA="0 0 40 40" CORE_AREA="2 2 38 38"
+
 # -----------------------------------------------------------------------------
 # Flow
 # -----------------------------------------------------------------------------
