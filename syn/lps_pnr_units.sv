@@ -256,3 +256,49 @@ module lps_voq_image_iq8
   );
 
 endmodule
+
+// =============================================================================
+// Register block, IQ8
+// =============================================================================
+
+module lps_csr_iq8
+  import lps_pkg::*;
+#(
+    localparam lps_cfg_t    CFG = LPS_CFG_IQ8,
+    localparam int unsigned P   = CFG.ports,
+    localparam int unsigned C   = CFG.classes
+) (
+    input  logic                                                pclk,
+    input  logic                                                presetn,
+    input  logic                                                psel,
+    input  logic                                                penable,
+    input  logic                                                pwrite,
+    input  logic             [       13:0]                      paddr,
+    input  logic             [       31:0]                      pwdata,
+    input  logic             [        3:0]                      pstrb,
+    input  logic             [        2:0]                      pprot,
+    output logic             [       31:0]                      prdata,
+    output logic                                                pready,
+    output logic                                                pslverr,
+    output logic                                                irq,
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    output lps_global_cfg_t                                     global_cfg,
+    output lps_port_cfg_t    [      P-1:0]                      port_cfg,
+    input  lps_port_status_t [      P-1:0]                      port_status,
+    input  lps_port_events_t [      P-1:0]                      port_events,
+    input  logic                                                rtt_pending,
+    input  logic             [ SLOT_W-1:0]                      slot,
+    input  logic             [PHASE_W-1:0]                      phase,
+    input  logic             [      P-1:0][C-1:0][CREDIT_W-1:0] credit,
+    output lps_img_rd_req_t                                     img_rd_req,
+    input  lps_img_rd_rsp_t                                     img_rd_rsp
+);
+
+  lps_csr #(
+      .CFG(CFG)
+  ) u_csr (
+      .*
+  );
+
+endmodule

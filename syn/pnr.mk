@@ -18,7 +18,7 @@ PNR_FULL_UNITS      := grant_tx csr voq_bank align link_rx
 
 # matrix units through the 8-port wrappers of lps_pnr_units.sv
 PNR_SMALL_UNITS     := match_iq8 match_cioq8 req_iq8 req_cioq8 credit_iq8 credit_cioq8 \
-                       voq_image_iq8
+                       voq_image_iq8 csr_iq8
 
 # lps_link_rx and lps_align go last, so that a parallel make starts them last
 PNR_UNITS           := $(filter-out link_rx align,$(PNR_FULL_UNITS)) $(PNR_SMALL_UNITS) \
