@@ -14,7 +14,7 @@ PNR_SOURCES_SMALL   := $(PNR_SOURCES_FULL) $(abspath syn/lps_pnr_units.sv)
 # -----------------------------------------------------------------------------
 
 # IQ64 units that stay under about 40,000 cells, at full size
-PNR_FULL_UNITS      := grant_tx csr voq_bank align link_rx
+PNR_FULL_UNITS      := grant_tx voq_bank align link_rx
 
 # matrix units through the 8-port wrappers of lps_pnr_units.sv
 PNR_SMALL_UNITS     := match_iq8 match_cioq8 req_iq8 req_cioq8 credit_iq8 credit_cioq8 \
@@ -38,7 +38,6 @@ $(foreach unit,$(PNR_UNITS),$(eval PNR_TOP_$(unit) := lps_$(unit)))
 # perimeter for them at its default spacing. The die is sized for the pins,
 # so the cells fill only about 7% of it.
 PNR_ARGS_grant_tx   := CORE_UTILIZATION= DIE_AREA="0 0 240 240" CORE_AREA="2 2 238 238"
-PNR_ARGS_csr        :=
 PNR_ARGS_voq_bank   :=
 PNR_ARGS_link_rx    :=
 

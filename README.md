@@ -116,8 +116,12 @@ The aim is a whole `.ci/run` from a clean clone with an empty HOME in at most
 30 minutes on 8 cores and at most 60 minutes on 2 cores. Pinned to 2 cores
 (`taskset -c 0,1`) of the shared 8-core machine, it passed in 33.1 minutes
 and 64 CPU minutes (user and system). The load average of the machine stayed
-between 6 and 9 during the run, its own two jobs included. The 8-core time
-has not been measured since the changes.
+between 6 and 9 during the run, its own two jobs included. That run was taken
+before the register cases and the fake-macro unit test were added. The
+release tree passed the whole `.ci/run` from a clean clone with an empty HOME
+on all 8 cores in 19.0 minutes and 76 CPU minutes, while four layout runs of
+two threads each shared the machine. The release tree has not been timed on
+2 cores.
 
 The CPU time (user and system) of each target is listed in the following
 table. Each target was run with `JOBS=1` from a clean clone with an empty
@@ -189,8 +193,8 @@ The coverage and proof figures below were measured by `make coverage` and
 
 | Figure | Target | Measured |
 |---|---|---|
-| RTL lines, iq8 and cioq8 cases and unit testbenches, 161 lines excluded with reasons | 90% | 99.9% (1,292 of 1,293), 99.7% (1,289) counting only what changed after reset |
-| RTL branches, same runs, 10 branches excluded | 90% | 99.5% (380 of 382), 99.5% after reset |
+| RTL lines, iq8 and cioq8 cases and unit testbenches, 166 lines excluded with reasons | 90% | 99.9% (1,316 of 1,317), 99.7% (1,313) counting only what changed after reset |
+| RTL branches, same runs, 14 branches excluded | 90% | 99.5% (392 of 394), 99.5% after reset |
 | Cover points of the test plan | every point | 40 of 40 |
 | One-to-one matching, 1 and 2 engines | proved | k-induction, depth 12 cycles |
 | Count safety, 1 and 2 engines | proved | k-induction, depth 12 cycles |
@@ -235,7 +239,7 @@ The verification items are listed in the following table.
 | Line, branch and cover-point coverage | `dv/coverage` | In `make coverage` |
 | Simulation models of the ASAP7 fake macros, checked against the pins of their LEF and Liberty views, and the RAM wrapper unit test run on them | `dv/gls/macros` | Pin check in `make gls`. Unit test `test-unit-ram-macros` in `make test` |
 | Gate-level checks of the iq8 netlist with its RAMs as fake macros | `dv/gls` | `make gls`, outside CI. On the release RTL the check from X in Icarus passes, and all 57 iq8 cases pass on the netlist in Verilator |
-| Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 25 killed, 4 proved equivalent by eqy, 1 waived as equivalent (M05) in `dv/mutants/known.tsv` |
+| Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 26 killed, 4 proved equivalent by eqy, none waived |
 
 ## Known issues
 
