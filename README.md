@@ -215,7 +215,7 @@ The implementation figures below were measured on the shipped builds at
 | CIOQ2 cells, flops and macros, RTL of commit 0a422ce | `make synth-cioq2` | 2,507,254 cells, 167,430 flops, 132 macros |
 | CIOQ2 worst setup slack, slow corner, before placement | `make synth-cioq2` | 695 ps, total negative slack 0 |
 | CIOQ2 worst hold slack, ideal clocks, before placement | `make synth-cioq2` | -31 ps |
-| Units laid out at the WC and BC corners, every net routed, no DRC violation, no negative setup or hold slack | `make pnr-NAME` | 7 runs: `link_rx` and `voq_bank` (its fakeregfile_128x64 placed and routed) at full size, `match_iq8`, `match_cioq8`, `req_iq8`, `req_cioq8` and `credit_iq8` at 8 ports. Smallest setup slack 42 ps (`req_iq8`, WC), smallest hold slack 10 ps (`match_cioq8`, BC) |
+| Units laid out at the WC and BC corners, every net routed, no DRC violation, no negative setup or hold slack | `make pnr-NAME` | 8 runs: `link_rx` and `voq_bank` (its fakeregfile_128x64 placed and routed) at full size, `match_iq8`, `match_cioq8`, `req_iq8`, `req_cioq8`, `credit_iq8` and `csr_iq8` at 8 ports. Smallest setup slack 42 ps (`req_iq8`, WC), smallest hold slack 10 ps (`match_cioq8`, BC) |
 | CIOQ2 lps_credit alone, worst setup slack with 625 ps of input delay | `make synth-credit_cioq2` | 453 ps, 337,644 cells |
 | Full grant and accept iteration of 64 x 64 ports | `make synth-slice`, slow corner, before placement | 1,327 ps against 2,083 ps, grant half 794 ps |
 | iq8 netlist with its RAMs as 15 ASAP7 fake macros, release RTL | `make gls-synth` | 87,529 cells |
@@ -250,7 +250,7 @@ loss, duplication or corruption of cells or a hang.
 | Item | Reason |
 |---|---|
 | The 64-port builds are timed before placement only | They are far above the size that the layout flow takes in one run, so `make pnr` lays out the units at full size or at 8 ports (`syn/README.rst`). The hold slack of -31 ps of `make synth` uses ideal clocks and is repaired at clock-tree synthesis in the unit layouts |
-| `make pnr` has not passed as a whole | `align` (the fakeregfile_64x64 and fakeram7_128x64 macros), `grant_tx` and `credit_cioq8` stopped in their first detailed routing pass above the 6 GB memory budget of a run, after global routing with no negative setup slack (best 182 ps, 16 ps and not reported). `voq_image_iq8` has not been run. `lps_csr` is above the size of one run at 64 ports and was started at 8 ports. The figures are in `syn/README.rst`, section 9 |
+| `make pnr` has not passed as a whole | `align` (the fakeregfile_64x64 and fakeram7_128x64 macros), `grant_tx` and `credit_cioq8` did not finish detailed routing in two attempts. All three were globally routed with no negative setup slack (182 ps, 16 ps and not reported). The second attempt of `align` reached 90% of the first detailed routing pass with 3,002 open violations at 14.2 GB of router memory. `voq_image_iq8` has not been run. The figures are in `syn/README.rst`, section 9 |
 | The CIOQ2 build was synthesized on the RTL before the register-block changes | The port registers read in phase 4, the type parameters and the clock ports of the assertions came after the CIOQ2 run started. The IQ64 build was synthesized again on the release RTL |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | The gate-level case runs on the iq8 netlist only | cioq8 and the 64-port builds have not been run on a netlist, and both netlist simulations use zero delays (`dv/gls/README.rst`) |
