@@ -1,0 +1,51 @@
+// =============================================================================
+// lps_itm_dram.sv : AXI4 master for cell writes and reads
+// =============================================================================
+
+module lps_itm_dram
+  import lps_itm_pkg::*;
+#(
+    parameter lps_itm_cfg_t CFG     = LPS_ITM_CFG_IQ,
+    parameter type          axi_w_t = lps_itm_axi_w512_t,
+    parameter type          axi_r_t = lps_itm_axi_r512_t
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [AXI_ADDR_W-1:12] dram_base,
+
+    input  logic              close_valid,
+    output logic              close_ready,
+    input  logic [CELL_W-1:0] close_cell,
+
+    input  logic           wdesc_valid,
+    output logic           wdesc_ready,
+    input  lps_itm_wdesc_t wdesc,
+    output lps_itm_wdone_t wdone,
+    input  logic           record_room,
+
+    input  logic             rd_valid,
+    output logic             rd_ready,
+    input  lps_itm_rd_req_t  rd_req,
+    output lps_itm_rd_cell_t rd_cell,
+
+    output lps_itm_axi_a_t m_axi_aw,
+    output logic           m_axi_awvalid,
+    input  logic           m_axi_awready,
+    output axi_w_t         m_axi_w,
+    output logic           m_axi_wvalid,
+    input  logic           m_axi_wready,
+    input  lps_itm_axi_b_t m_axi_b,
+    input  logic           m_axi_bvalid,
+    output logic           m_axi_bready,
+    output lps_itm_axi_a_t m_axi_ar,
+    output logic           m_axi_arvalid,
+    input  logic           m_axi_arready,
+    input  axi_r_t         m_axi_r,
+    input  logic           m_axi_rvalid,
+    output logic           m_axi_rready,
+
+    output logic write_err,
+    output logic read_err
+);
+
+endmodule

@@ -1,0 +1,17 @@
+rtl/lps_pkg.sv
+rtl/lps_itm_pkg.sv
+rtl/lps_sync.sv
+rtl/lps_slot_timer.sv
+rtl/lps_ram_1rw.sv
+rtl/lps_ram_1r1w.sv
+rtl/lps_rr_arb.sv
+rtl/lps_itm_rx.sv
+rtl/lps_itm_pack.sv
+rtl/lps_itm_qm.sv
+rtl/lps_itm_dram.sv
+rtl/lps_itm_link.sv
+rtl/lps_itm_fetch.sv
+rtl/lps_itm_tx.sv
+rtl/lps_itm_csr.sv
+rtl/lps_itm_top.sv
+rtl/lps_itm_iq_top.sv
