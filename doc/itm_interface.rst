@@ -318,9 +318,10 @@ Cell departs or is discarded           *C*\ :sub:`v` -= 1
 Last cell of a page departs            Page returned: free += 1
 =====================================  ===================================
 
-*F* = free - reserved. A start beat sees every change made by the packets
-before it, and every departure of a cell that left in a slot before the
-start beat's slot. Because every page a packet can need is reserved at its
+*F* = free - reserved. A start beat accepted in slot *u* sees every change
+made by the packets before it and every departure of a cell that left in a
+slot before *u*. A departure in slot *u* or *u* + 1 may or may not be seen
+(order free). Because every page a packet can need is reserved at its
 start beat, a cell never finds the free list empty. The partly used tail
 page of a VOQ counts as taken.
 
@@ -577,8 +578,12 @@ close of one VOQ in one cycle           sweep entry then finds the cell closed
                                         or still open and acts on that
 A sweep close and a start beat on one   Order free. The packet goes into the
 VOQ                                     cell or into a new one
-Departure and admission on one VOQ      The admission sees departures of
-                                        earlier slots only (section 5.2)
+Departure and admission on one VOQ      The admission sees the departures of
+                                        earlier slots. One of the same or the
+                                        next slot is order free (section 5.2)
+Departure and end-of-packet close on    The close sees the departures of
+one VOQ                                 earlier slots. One of the same or the
+                                        next slot is order free
 Receipt, departure and announce on one  In the order of section 10
 VOQ in one slot
 Read of the VOQ status window against   The value before or after the change

@@ -29,7 +29,12 @@ SYN_CIOQ2_UNITS     := credit_cioq2 req_cioq2 match_cioq2
 $(foreach unit,$(SYN_CIOQ2_UNITS),$(eval SYN_SOURCES_$(unit) := $(SYN_SOURCES_cioq2) $(abspath syn/lps_cioq2_units.sv)))
 $(foreach unit,$(SYN_CIOQ2_UNITS),$(eval SYN_TOP_$(unit) := lps_$(unit)))
 
-SYN_DESIGNS         := $(SYN_BUILDS) $(SYN_UNITS) $(SYN_CIOQ2_UNITS) slice input63
+# ingress traffic manager builds
+SYN_ITM_BUILDS      := itm_iq itm_cioq2
+$(foreach build,$(SYN_ITM_BUILDS),$(eval SYN_SOURCES_$(build) := $(abspath $(shell cat rtl/lps_$(build).f))))
+$(foreach build,$(SYN_ITM_BUILDS),$(eval SYN_TOP_$(build) := lps_$(build)_top))
+
+SYN_DESIGNS         := $(SYN_BUILDS) $(SYN_UNITS) $(SYN_CIOQ2_UNITS) $(SYN_ITM_BUILDS) slice input63
 
 # The flow is run with a clean make environment, because this make's own
 # command-line variables would otherwise reach it through MAKEFLAGS. abc can
@@ -41,7 +46,7 @@ syn_flow = cd $(SYN_DIR)/$(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=
 
 syn_results = $(SYN_DIR)/$(1)/results/asap7/$(1)/base
 
-.PHONY: synth synth-report $(addprefix synth-,$(SYN_DESIGNS)) $(addprefix synth-sta-,$(SYN_DESIGNS))
+.PHONY: synth synth-itm synth-report $(addprefix synth-,$(SYN_DESIGNS)) $(addprefix synth-sta-,$(SYN_DESIGNS))
 
 # -----------------------------------------------------------------------------
 # Both builds, one synthesis at a time
@@ -51,6 +56,11 @@ synth:
 	$(MAKE) synth-iq64
 	$(MAKE) synth-cioq2
 	$(MAKE) synth-report
+
+synth-itm:
+	$(MAKE) synth-itm_iq
+	$(MAKE) synth-itm_cioq2
+	python3 syn/synth_report.py $(addprefix $(SYN_DIR)/,$(SYN_ITM_BUILDS))
 
 synth-report:
 	python3 syn/synth_report.py $(addprefix $(SYN_DIR)/,$(SYN_BUILDS))
