@@ -148,8 +148,10 @@ register, 4 to 48 slots (24 after reset). The cable RTT plus *D* must stay
 within the scheduler's *R*.
 
 The delay line holds 64 rows of the 48 upper bits of a word and its receipt
-flags. While the card is disabled, and in the first *D* slots after it is
-enabled, the rows processed hold no word.
+flags. A row written while the card is disabled holds no word and the
+receive count of its slot. The card sends its first ingress word in the slot
+after the one in which it is enabled, so the first *D* - 1 words it sends
+carry such rows.
 
 3.3 Latencies
 -------------
@@ -237,9 +239,9 @@ with fewer than 5 free payload bytes is closed.
 4.4 Worked example
 ------------------
 
-Two packets of 100 and 200 bytes to an empty VOQ, with the first cell closed
-by the bucket after the second packet, give the cells of the following
-table.
+Two packets of 100 and 200 bytes to an empty VOQ give the cells of the
+following table. The first cell closes as full inside the second packet, and
+the second cell is closed later by the flush sweep.
 
 =====  ====================================================================
 Cell   Payload
@@ -617,8 +619,9 @@ low while ``presetn`` is low.
 ==========
 
 The events of the card are counted in 32-bit wrapping counters, listed with
-the registers in section 14. A write error, a read error and a loss of lock
-set a bit of IRQ_STATUS.
+the registers in section 14. A write response with an error, the departure
+of a null cell for a read error and a loss of lock each set a bit of
+IRQ_STATUS.
 
 14. Register Map
 ================
