@@ -665,6 +665,9 @@ Address  Register      Type  Fields (reset value)
 0x05C    ADM_CLASS3    RW    As ADM_CLASS0
 =======  ============  ====  =======================================================
 
+A VOQ_SEL that names an output at or above the build's outputs reads back as
+written, and VOQ_OCC, VOQ_CELLS and VOQ_PAGES then read zero.
+
 A write whose merged field is out of its range, and a write of GRANT_DELAY,
 DRAM_BASE_LO, DRAM_BASE_HI or DRAM_PAGES while CTRL.enable is 1, completes
 with ``pslverr`` and leaves the register unchanged.
