@@ -48,4 +48,59 @@ module lps_itm_dram
     output logic read_err
 );
 
+  // ===========================================================================
+  // Writes
+  // ===========================================================================
+
+  lps_itm_dram_write #(
+      .CFG    (CFG),
+      .axi_w_t(axi_w_t)
+  ) u_write (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dram_base    (dram_base),
+      .close_valid  (close_valid),
+      .close_ready  (close_ready),
+      .close_cell   (close_cell),
+      .wdesc_valid  (wdesc_valid),
+      .wdesc_ready  (wdesc_ready),
+      .wdesc        (wdesc),
+      .wdone        (wdone),
+      .record_room  (record_room),
+      .m_axi_aw     (m_axi_aw),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_w      (m_axi_w),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_b      (m_axi_b),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .write_err    (write_err)
+  );
+
+  // ===========================================================================
+  // Reads
+  // ===========================================================================
+
+  lps_itm_dram_read #(
+      .CFG    (CFG),
+      .axi_r_t(axi_r_t)
+  ) u_read (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dram_base    (dram_base),
+      .rd_valid     (rd_valid),
+      .rd_ready     (rd_ready),
+      .rd_req       (rd_req),
+      .rd_cell      (rd_cell),
+      .m_axi_ar     (m_axi_ar),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_r      (m_axi_r),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .read_err     (read_err)
+  );
+
 endmodule
