@@ -144,8 +144,10 @@ The word received in slot *s* is processed in slot *s* + *D* - 1, and its
 cells and the ingress word that carries its sequence number leave in phase 0
 to 7 of slot *s* + *D*. The marker echo passes through the same delay, so
 the scheduler measures *D* as part of the link's RTT. *D* is the GRANT_DELAY
-register, 4 to 48 slots (24 after reset). The cable RTT plus *D* must stay
-within the scheduler's *R*.
+register, 4 to 48 slots (24 after reset). The cable RTT plus *D* must be at
+most *R* - 1. The slot of margin lets a link whose grant side has slipped by
+one slot come up again. Without it every later bring-up of that link ends in
+an RTT error.
 
 The delay line holds 64 rows of the 48 upper bits of a word and its receipt
 flags. A row written while the card is disabled holds no word and the

@@ -4,7 +4,7 @@
 
 PROTOCOL_DIR    := dv/protocol
 PROTOCOL_BUILD  := $(BUILD)/protocol
-PROTOCOL_MODELS := link image
+PROTOCOL_MODELS := link image itm_link
 
 RUMUR           ?= rumur
 RUMUR_FLAGS     := --threads 2
