@@ -1,0 +1,1431 @@
+// =============================================================================
+// itm_bench.cpp : top-level testbench of the ingress traffic manager
+// =============================================================================
+#include "itm_bench.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <sstream>
+#include <stdexcept>
+
+#include "Vtop.h"
+#include "verilated.h"
+#include "words.h"
+
+namespace itm_tb {
+
+namespace {
+
+constexpr uint64_t kClkHalf = 1042;     // ps, 480 MHz
+constexpr uint64_t kPclkOffset = 1337;  // ps, keeps the two clocks apart
+constexpr int kLinkUp = 3;              // lps_link_state_e LINK_UP
+constexpr long kBringUpLimit = 1200;    // slots
+constexpr long kReadyLimit = 4000;      // slots
+constexpr int kSelectSlack = 8;         // slots after the last enable candidate
+constexpr long kCandidates = 24;        // enable slots tried at most
+constexpr long kQuietSlots = 64;        // slots without progress before the drop counters are read
+constexpr long kCoreResetSlots = 10;    // rst_n low during traffic
+constexpr size_t kErrorLimit = 12;       // errors printed per check
+
+// registers
+constexpr uint32_t kBuildId = 0x000;
+constexpr uint32_t kCtrl = 0x004;
+constexpr uint32_t kStatus = 0x008;
+constexpr uint32_t kGrantDelay = 0x00C;
+constexpr uint32_t kDramBaseLo = 0x018;
+constexpr uint32_t kDramBaseHi = 0x01C;
+constexpr uint32_t kDramPages = 0x020;
+constexpr uint32_t kLockLoss = 0x028;
+constexpr uint32_t kIrqStatus = 0x02C;
+constexpr uint32_t kIrqEnable = 0x030;
+constexpr uint32_t kIrqBits = 0x7;       // write error, read error, lock lost
+constexpr uint32_t kVoqSel = 0x034;
+constexpr uint32_t kVoqOcc = 0x038;
+constexpr uint32_t kVoqCells = 0x03C;
+constexpr uint32_t kVoqPages = 0x040;
+constexpr uint32_t kCounterBase = 0x100;
+constexpr int kCounters = 18;
+const char* const kCounterNames[kCounters] = {
+    "CNT_PKT_ACCEPTED",   "CNT_DROP_META",     "CNT_DROP_NOT_READY", "CNT_DROP_ADMISSION", "CNT_ABORT",
+    "CNT_CELL_CLOSED",    "CNT_EARLY_CLOSE",   "CNT_CELL_ANNOUNCED", "CNT_CELL_DEPARTED",  "CNT_NULL_LATE",
+    "CNT_NULL_PHANTOM",   "CNT_NULL_READ_ERR", "CNT_GRANT_CRC",      "CNT_GRANT_SEQ",      "CNT_GRANT_MISSING",
+    "CNT_LOCK_LOST",      "CNT_DRAM_WRITE_ERR", "CNT_DRAM_READ_ERR"};
+enum CounterIndex {
+  kAccepted = 0,
+  kDropMeta = 1,
+  kDropNotReady = 2,
+  kDropAdmission = 3,
+  kAbort = 4,
+  kDeparted = 8,
+  kNullLate = 9,
+  kNullPhantom = 10,
+  kNullReadErr = 11,
+  kLockLost = 15
+};
+
+std::string hex(uint64_t value) {
+  char text[24];
+  std::snprintf(text, sizeof text, "0x%016" PRIx64, value);
+  return text;
+}
+
+std::string fixed(double value, int digits = 4) {
+  char text[32];
+  std::snprintf(text, sizeof text, "%.*f", digits, value);
+  return text;
+}
+
+tb::CaseSpec background_of(const CaseSpec& spec) {
+  tb::CaseSpec background;
+  background.seed = spec.seed + "/background";
+  background.build = spec.build;
+  background.load = spec.background;
+  background.burst = 1.0;
+  background.class_mix = {1.0, 1.0, 1.0, 1.0};
+  return background;
+}
+
+}  // namespace
+
+// =============================================================================
+// Construction
+// =============================================================================
+
+Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
+    : spec_(spec),
+      context_(context),
+      rng_(seed_of(spec.seed)),
+      pages_(spec.pages > 0 ? spec.pages : kBuildPages),
+      source_(spec, seed_of(spec.seed + "/packets")),
+      dram_(spec, seed_of(spec.seed + "/dram"), spec.dram_base, spec.pages > 0 ? spec.pages : kBuildPages),
+      checker_(kCardPort, spec.dram.write_error > 0.0 || spec.dram.read_error > 0.0),
+      background_spec_(background_of(spec)),
+      background_(background_spec_, seed_of(spec.seed + "/background")),
+      crossbar_(kGrants) {
+  xbar_ = tb::XbarConfig(kGrants);
+
+  // links of the scheduler ports, the card's from the case
+  for (int p = 0; p < kPorts; ++p) {
+    int grant = spec.grant_link;
+    int ingress = spec.ingress_link;
+    if (p != kCardPort) {
+      const int rtt = 1 + static_cast<int>(rng_() % spec.rtt);
+      grant = static_cast<int>(rng_() % (rtt + 1));
+      ingress = rtt - grant;
+    }
+    grant_links_.emplace_back(grant, seed_of(spec.seed + "/grant/" + std::to_string(p)));
+    ingress_links_.emplace_back(ingress, seed_of(spec.seed + "/ingress/" + std::to_string(p)));
+    data_lines_.emplace_back(ingress);
+    if (p != kCardPort) cards_.emplace_back(p, kGrants, static_cast<uint8_t>(rng_()));
+    egress_.emplace_back(tb::PauseSpec{}, spec.xoff_threshold, seed_of(spec.seed + "/egress/" + std::to_string(p)));
+  }
+
+  // DUT with both resets asserted before the first edge
+  top_ = std::make_unique<Vtop>(&context_, "top");
+  top_->clk = 0;
+  top_->pclk = 0;
+  top_->rst_n = 1;
+  top_->presetn = 1;
+  top_->card_port = kCardPort;
+  top_->psel = 0;
+  top_->penable = 0;
+  top_->pwrite = 0;
+  top_->paddr = 0;
+  top_->pwdata = 0;
+  top_->pstrb = 0;
+  top_->pprot = 0;
+  top_->grant_valid = 0;
+  top_->grant_word = 0;
+  top_->eg_freed = 0;
+  top_->eg_empty = 0xF;
+  top_->eg_xoff = 0;
+  drive_packet(PacketBeat{});
+  drive_axi(AxiDrive{});
+  top_->eval();
+  top_->rst_n = 0;
+  top_->presetn = 0;
+  top_->eval();
+  next_clk_ = kClkHalf;
+  next_pclk_ = kPclkOffset;
+}
+
+Bench::~Bench() { top_->final(); }
+
+// =============================================================================
+// Clocks and resets
+// =============================================================================
+
+void Bench::advance() {
+  const uint64_t time = std::min(next_clk_, next_pclk_);
+  now_ = time;
+  context_.time(time);
+  const bool clk_edge = next_clk_ == time;
+  const bool pclk_edge = next_pclk_ == time;
+
+  if (pclk_edge && !pclk_ && !apb_in_reset_) apb_.rising_edge(top_->pready, top_->prdata, top_->pslverr, time);
+  if (clk_edge && !clk_) clk_rise();
+
+  if (clk_edge) {
+    clk_ = !clk_;
+    top_->clk = clk_;
+    next_clk_ += kClkHalf;
+  }
+  if (pclk_edge) {
+    pclk_ = !pclk_;
+    top_->pclk = pclk_;
+    next_pclk_ += spec_.pclk_half;
+  }
+  top_->eval();
+
+  // inputs change on falling edges
+  const bool clk_fell = clk_edge && !clk_;
+  const bool pclk_fell = pclk_edge && !pclk_;
+  if (clk_fell) clk_fall();
+  if (pclk_fell) {
+    if (apb_release_pending_) {
+      apb_release_pending_ = false;
+      apb_in_reset_ = false;
+      top_->presetn = 1;
+    }
+    const tb::ApbPins& pins = apb_.pins();
+    top_->psel = pins.psel;
+    top_->penable = pins.penable;
+    top_->pwrite = pins.pwrite;
+    top_->paddr = pins.paddr;
+    top_->pwdata = pins.pwdata;
+    top_->pstrb = pins.pstrb;
+  }
+  if (clk_fell || pclk_fell) top_->eval();
+
+  if (context_.gotError() && !assert_reported_) {
+    assert_reported_ = true;
+    fail("assert", "RTL assertion failed in cycle " + std::to_string(cycle_));
+  }
+}
+
+void Bench::run_slots(long slots) {
+  const long until = grid_slot_ + slots;
+  while (grid_slot_ < until && !stop_) advance();
+}
+
+void Bench::reset_both() {
+  for (int k = 0; k < 80; ++k) advance();
+  apb_release_pending_ = true;
+  while (apb_in_reset_) advance();
+  for (int k = 0; k < 10; ++k) advance();
+  release_pending_ = true;
+  while (core_in_reset_) advance();
+}
+
+// The free list walk ends with STATUS.ready, and the packet source waits
+// for it.
+void Bench::wait_ready() {
+  const long ready_by = grid_slot_ + kReadyLimit;
+  while (!stop_ && grid_slot_ < ready_by && !(reg_read(kStatus, spec_.walk_reads) & 1)) run_slots(4);
+  if (grid_slot_ >= ready_by) fail("ready", "STATUS.ready not set after " + std::to_string(kReadyLimit) + " slots");
+  card_ready_ = true;
+}
+
+// A core reset alone during traffic. The card loses every cell and count, so
+// the testbench forgets the card's state and its packets in flight, and the
+// scheduler brings the card's link up again after the new marker.
+void Bench::reset_core() {
+  figure("core reset at slot", std::to_string(grid_slot_));
+  top_->rst_n = 0;
+  top_->eval();
+  core_in_reset_ = true;
+  card_ready_ = false;
+  cycle_ = -1;
+  slot_ = -1;
+  source_.abandon();
+  dram_.reset();
+  packets_lost_ += source_.packets_started() - packets_base_ - checker_.packets_delivered();
+  packets_base_ = source_.packets_started();
+  write_errors_base_ = dram_.write_errors();
+  read_errors_base_ = dram_.read_errors();
+  checker_ = CellChecker(kCardPort, checker_.errors_expected());
+  records_.clear();
+  occupancy_.fill(0);
+  expect_seq_.fill(0);
+  grants_in_.clear();
+  lock_ = Lock{};
+  card_enabled_ = false;
+  ing_valid_ = false;
+  beat_valid_.fill(false);
+  card_dispatched_.clear();
+  last_silent_slot_ = -1;
+  drops_seen_ = -1;
+  stats_.nulls = 0;
+  stats_.phantom = 0;
+  stats_.discarded = 0;
+  stats_.lock_losses = 0;
+#ifdef LPS_ITM_MODEL
+  model_report();
+  candidates_.clear();
+  model_log_.clear();
+  model_logging_ = true;
+  select_at_ = -1;
+#endif
+
+  run_slots(kCoreResetSlots);
+  release_pending_ = true;
+  while (core_in_reset_) advance();
+  configure();
+  wait_ready();
+}
+
+// An APB reset alone during traffic: pready and irq low while presetn is
+// low, and an access in the first cycle after it completes normally.
+void Bench::reset_apb() {
+  figure("APB reset at slot", std::to_string(grid_slot_));
+  while (pclk_) advance();
+  top_->presetn = 0;
+  top_->eval();
+  apb_in_reset_ = true;
+  apb_.reset();
+  bool pready_seen = false;
+  bool irq_seen = false;
+  for (int k = 0; k < 200; ++k) {
+    advance();
+    pready_seen |= top_->pready;
+    irq_seen |= top_->irq;
+  }
+  if (pready_seen) fail("apb", "pready high while presetn is low");
+  if (irq_seen) fail("irq", "irq high while presetn is low");
+
+  // the setup phase goes on the pins with the release
+  apb_.start_now(false, kStatus, 0);
+  apb_release_pending_ = true;
+  while (apb_in_reset_) advance();
+  const long first = cycle_;
+  do advance();
+  while (!apb_.result().done);
+  const tb::ApbResult result = apb_.result();
+  if (result.error || result.timeout) fail("apb", "STATUS read in the first cycle after the APB reset failed");
+#ifdef LPS_ITM_MODEL
+  const long last = cycle_;
+  const uint32_t value = result.rdata;
+  if (!result.error && !result.timeout)
+    model_call([=](itm::CardModel& model) {
+      model.observe_register(static_cast<uint64_t>(first), static_cast<uint64_t>(last), kStatus, value);
+    });
+#else
+  (void)first;
+#endif
+}
+
+tb::ApbResult Bench::transfer(bool write, uint32_t address, uint32_t data) {
+  apb_.start(write, address, data);
+  do advance();
+  while (!apb_.result().done);
+  if (apb_.result().timeout) fail("apb", "access to " + hex(address) + " timed out");
+  return apb_.result();
+}
+
+uint32_t Bench::reg_read(uint32_t address, bool to_model) {
+  const long first = cycle_;
+  const tb::ApbResult result = transfer(false, address, 0);
+  const long last = cycle_;
+  if (result.error) fail("apb", "read of " + hex(address) + " answered with pslverr");
+#ifdef LPS_ITM_MODEL
+  if (to_model && first >= 0) {
+    const uint32_t value = result.rdata;
+    model_call([=](itm::CardModel& model) {
+      model.observe_register(static_cast<uint64_t>(first), static_cast<uint64_t>(last), address, value);
+    });
+  }
+#else
+  (void)first;
+  (void)last;
+  (void)to_model;
+#endif
+  return result.rdata;
+}
+
+void Bench::reg_write(uint32_t address, uint32_t data) {
+  const tb::ApbResult result = transfer(true, address, data);
+  if (result.error) fail("apb", "write of " + hex(data) + " to " + hex(address) + " answered with pslverr");
+}
+
+void Bench::configure() {
+  // the APB side sees the core leave reset through a synchronizer
+  for (int k = 0; k < 64; ++k) advance();
+
+  reg_write(kGrantDelay, static_cast<uint32_t>(spec_.grant_delay));
+  reg_write(kDramBaseLo, static_cast<uint32_t>(spec_.dram_base) & 0xFFFFF000u);
+  reg_write(kDramBaseHi, static_cast<uint32_t>(spec_.dram_base >> 32) & 0xFF);
+  reg_write(kDramPages, static_cast<uint32_t>(pages_));
+  for (const RegisterWrite& write : spec_.writes) {
+    reg_write(write.address, write.data);
+    if (write.address == kLockLoss) lock_loss_ = static_cast<int>(write.data & 0xFF);
+    if (write.address == kIrqEnable) irq_enable_ = write.data & kIrqBits;
+  }
+
+  const uint32_t build_id = reg_read(kBuildId, false) & 0xFFFF;
+  const uint32_t build_expected = (0x40u + kGrants) << 8 | (kOutputs / 10) << 4 | kOutputs % 10;
+  if (build_id != build_expected)
+    fail("registers", "BUILD_ID bits 15:0 " + hex(build_id) + ", expected " + hex(build_expected));
+
+  enable_first_cycle_ = cycle_;
+  reg_write(kCtrl, 1);
+  enable_last_cycle_ = cycle_;
+  card_enabled_ = true;
+
+  // writes refused while enabled leave the register as it was, and an
+  // unmapped address refuses reads as well
+  for (const RegisterWrite& write : spec_.refused) {
+    const tb::ApbResult before = transfer(false, write.address, 0);
+    const tb::ApbResult result = transfer(true, write.address, write.data);
+    const tb::ApbResult after = transfer(false, write.address, 0);
+    if (!result.error) fail("registers", "write of " + hex(write.data) + " to " + hex(write.address) + " not refused");
+    if (before.error != after.error || before.rdata != after.rdata)
+      fail("registers", "refused write of " + hex(write.data) + " to " + hex(write.address) + " changed it from " +
+                            hex(before.rdata) + " to " + hex(after.rdata));
+  }
+#ifdef LPS_ITM_MODEL
+  if (model_on()) model_candidates(enable_first_cycle_ / kPhases, enable_last_cycle_ / kPhases + 1);
+#endif
+}
+
+// =============================================================================
+// Cycle work
+// =============================================================================
+
+// Everything the card drives and takes is sampled before the rising edge
+// that ends the cycle, so a handshake is seen in the cycle it happens.
+void Bench::clk_rise() {
+  if (core_in_reset_) {
+    if (top_->pkt_ready || top_->ing_valid || top_->cell_valid)
+      dram_.reset_errors().push_back("pkt_ready, ing_valid or cell_valid high during core reset");
+    AxiSample sample;
+    sample_axi(sample);
+    dram_.edge(sample, axi_, cycle_, true);
+    reset_pins();
+    return;
+  }
+
+  const int phase = static_cast<int>(cycle_ % kPhases);
+  if (static_cast<bool>(top_->slot_start) != (phase == 0))
+    fail("timing", "slot_start " + std::to_string(top_->slot_start) + " in phase " + std::to_string(phase) +
+                       " of slot " + std::to_string(slot_));
+  if (phase == 0) {
+    ing_valid_ = top_->ing_valid;
+    ing_word_ = top_->ing_word;
+  } else if (top_->ing_valid) {
+    fail("timing", "ing_valid high in phase " + std::to_string(phase) + " of slot " + std::to_string(slot_));
+  }
+  capture_cell_beat(phase);
+
+  // packet input
+  const bool valid = beat_.valid;
+  const bool ready = top_->pkt_ready;
+  measure_cycle(valid, ready);
+  if (valid && ready) {
+    if (beat_.sop) stats_.last_start = cycle_;
+    ++stats_.progress;
+    source_.taken(cycle_, slot_);
+  }
+
+  // DRAM port
+  AxiSample sample;
+  sample_axi(sample);
+  dram_.edge(sample, axi_, cycle_, false);
+  reset_pins();
+  handle_axi_events();
+}
+
+// Pins at the reset boundary are checked by the cases that ask for it, so
+// that one finding there does not hide the rest of every case.
+void Bench::reset_pins() {
+  for (const std::string& text : dram_.reset_errors())
+    if (reset_reported_.insert(text).second) {
+      if (spec_.reset_pins) fail("reset", text);
+      else std::printf("  note: %s (checked by the reset pin cases)\n", text.c_str());
+    }
+  dram_.reset_errors().clear();
+}
+
+void Bench::clk_fall() {
+  if (grid_started_) ++grid_cycle_;
+
+  // A core reset is released in phase 0 of the slot grid, so that the card's
+  // slots stay in step with the scheduler's.
+  if (release_pending_ && (!grid_started_ || grid_cycle_ % kPhases == 0)) {
+    release_pending_ = false;
+    top_->rst_n = 1;
+    core_in_reset_ = false;
+    cycle_ = -1;
+    slot_ = -1;
+    if (!grid_started_) {
+      grid_started_ = true;
+      grid_cycle_ = 0;
+      lps::ModelConfig cfg;
+      cfg.ports = kPorts;
+      cfg.engines = kGrants;
+      cfg.enable = true;
+      cfg.rtt_max = spec_.rtt;
+      cfg.port_enable.assign(kPorts, true);
+      cfg.force_down.assign(kPorts, false);
+      cfg.quantum.assign(kPorts, {1, 1, 1, 1});
+      scheduler_ = std::make_unique<lps::Model>(cfg);
+    }
+    card_base_slot_ = grid_cycle_ / kPhases;
+  }
+  if (!grid_started_) return;
+
+  if (!core_in_reset_) ++cycle_;
+  if (grid_cycle_ % kPhases == 0) {
+    ++grid_slot_;
+    if (!core_in_reset_) ++slot_;
+    slot_work();
+  }
+  if (core_in_reset_) {
+    drive_packet(PacketBeat{});
+    axi_ = AxiDrive{};
+    drive_axi(axi_);
+    return;
+  }
+
+  const bool generating =
+      generating_ && card_ready_ && grid_slot_ >= traffic_start_ && grid_slot_ < traffic_end_;
+  beat_ = source_.offer(cycle_, generating);
+  drive_packet(beat_);
+  axi_ = dram_.drive(cycle_);
+  drive_axi(axi_);
+}
+
+void Bench::drive_packet(const PacketBeat& beat) {
+  top_->pkt_valid = beat.valid;
+  top_->pkt_sop = beat.sop;
+  top_->pkt_eop = beat.eop;
+  top_->pkt_empty = static_cast<uint8_t>(beat.empty);
+  top_->pkt_err = beat.err;
+  top_->pkt_out_port = static_cast<uint8_t>(beat.out_port);
+  top_->pkt_class = static_cast<uint8_t>(beat.tclass);
+  top_->pkt_length = static_cast<uint16_t>(beat.length);
+  for (int w = 0; w < kBeatBytes / 4; ++w)
+    top_->pkt_data[w] = static_cast<uint32_t>(beat.data[4 * w]) | static_cast<uint32_t>(beat.data[4 * w + 1]) << 8 |
+                        static_cast<uint32_t>(beat.data[4 * w + 2]) << 16 |
+                        static_cast<uint32_t>(beat.data[4 * w + 3]) << 24;
+}
+
+void Bench::sample_axi(AxiSample& s) const {
+  s.awvalid = top_->awvalid;
+  s.aw = {top_->awid, top_->awaddr, top_->awlen, top_->awsize, top_->awburst,
+          top_->awlock, top_->awcache, top_->awprot, top_->awqos};
+  s.wvalid = top_->wvalid;
+  if (s.wvalid) {
+    for (int k = 0; k < kAxiBytes; ++k) {
+      s.wdata[k] = static_cast<uint8_t>(top_->wdata[k / 4] >> (8 * (k % 4)));
+      s.wstrb[k] = (top_->wstrb[k / 32] >> (k % 32)) & 1;
+    }
+  }
+  s.wlast = top_->wlast;
+  s.bready = top_->bready;
+  s.arvalid = top_->arvalid;
+  s.ar = {top_->arid, top_->araddr, top_->arlen, top_->arsize, top_->arburst,
+          top_->arlock, top_->arcache, top_->arprot, top_->arqos};
+  s.rready = top_->rready;
+}
+
+void Bench::drive_axi(const AxiDrive& d) {
+  top_->awready = d.awready;
+  top_->wready = d.wready;
+  top_->bvalid = d.bvalid;
+  top_->bid = static_cast<uint8_t>(d.bid);
+  top_->bresp = static_cast<uint8_t>(d.bresp);
+  top_->arready = d.arready;
+  top_->rvalid = d.rvalid;
+  top_->rid = static_cast<uint8_t>(d.rid);
+  top_->rresp = static_cast<uint8_t>(d.rresp);
+  top_->rlast = d.rlast;
+  for (int w = 0; w < 32; ++w)
+    top_->rdata[w] = static_cast<uint32_t>(d.rdata[4 * w]) | static_cast<uint32_t>(d.rdata[4 * w + 1]) << 8 |
+                     static_cast<uint32_t>(d.rdata[4 * w + 2]) << 16 | static_cast<uint32_t>(d.rdata[4 * w + 3]) << 24;
+}
+
+void Bench::capture_cell_beat(int phase) {
+  beat_valid_[phase] = top_->cell_valid;
+  beat_first_[phase] = top_->cell_first;
+  if (!top_->cell_valid) return;
+  uint8_t* bytes = cells_[phase / 4].data() + (phase % 4) * kBeatBytes;
+  for (int k = 0; k < kBeatBytes; ++k) bytes[k] = static_cast<uint8_t>(top_->cell_data[k / 4] >> (8 * (k % 4)));
+}
+
+void Bench::measure_cycle(bool valid, bool ready) {
+  if (!valid || ready) return;
+  ++stats_.held;
+  // the card may hold a start beat for two cycles after the one before it
+  const bool start_hold = cycle_ - stats_.last_start <= 2;
+  const long pending = dram_.writes_outstanding() + (top_->awvalid ? 1 : 0);
+  if (!start_hold && pending < kWriteCells) ++stats_.held_with_room;
+
+}
+
+void Bench::handle_axi_events() {
+  for (const std::string& text : dram_.errors()) fail("axi", text);
+  dram_.errors().clear();
+
+  for (const WriteBurst& burst : dram_.bursts()) {
+    ++stats_.progress;
+    if (grid_slot_ >= stats_.window_first && grid_slot_ < stats_.window_last) ++stats_.written_in_window;
+#ifdef LPS_ITM_MODEL
+    model_call([burst](itm::CardModel& model) {
+      model.write(static_cast<uint64_t>(burst.cycle), burst.addr, burst.cell.data());
+    });
+#endif
+  }
+  dram_.bursts().clear();
+
+  for (const WriteDone& done : dram_.writes_done()) {
+    checker_.written(done.cell, done.error);
+    const Header header = parse_header(done.cell.data());
+    records_.push_back({header.voq(), done.cycle, records_.empty()});
+#ifdef LPS_ITM_MODEL
+    model_call([done](itm::CardModel& model) { model.write_response(static_cast<uint64_t>(done.cycle), done.error); });
+#endif
+  }
+  dram_.writes_done().clear();
+
+  for (const ReadIssue& issue : dram_.reads_issued()) {
+    ++stats_.progress;
+#ifdef LPS_ITM_MODEL
+    model_call([issue](itm::CardModel& model) { model.read_issue(static_cast<uint64_t>(issue.cycle), issue.addr); });
+#else
+    (void)issue;
+#endif
+  }
+  dram_.reads_issued().clear();
+
+  for (const ReadDone& done : dram_.reads_done()) {
+#ifdef LPS_ITM_MODEL
+    model_call([done](itm::CardModel& model) {
+      model.read_landed(static_cast<uint64_t>(done.cycle), done.error, done.cell.data());
+    });
+#else
+    (void)done;
+#endif
+  }
+  dram_.reads_done().clear();
+
+  for (const Packet& packet : source_.ended()) {
+    checker_.packet(packet);
+#ifdef LPS_ITM_MODEL
+    itm::Packet observed;
+    observed.start_cycle = static_cast<uint64_t>(packet.start_cycle);
+    observed.end_cycle = static_cast<uint64_t>(packet.end_cycle);
+    observed.out_port = packet.out_port;
+    observed.tclass = packet.tclass;
+    observed.length = packet.length;
+    observed.err = packet.err;
+    observed.bytes.resize(static_cast<size_t>(packet.delivered));
+    for (int k = 0; k < packet.delivered; ++k) observed.bytes[k] = packet_byte(packet.id, k);
+    model_call([observed](itm::CardModel& model) { model.packet(observed); });
+#endif
+  }
+  source_.ended().clear();
+}
+
+// =============================================================================
+// Slot work
+// =============================================================================
+
+// Runs on the falling edge of phase 0. The card's outputs of the slot before
+// are complete, and the grant word of this slot is driven now.
+void Bench::slot_work() {
+  if (grid_slot_ > 0) {
+    if (card_slots_ > 0 && !core_in_reset_) card_outputs(slot_ - 1);
+    scheduler_slot(grid_slot_ - 1);
+    track_progress(grid_slot_ - 1);
+  }
+  card_slots_ = core_in_reset_ ? 0 : card_slots_ + 1;
+  if (core_in_reset_) return;
+
+  // grant word and egress status of this slot
+  top_->grant_valid = grant_valid_next_;
+  top_->grant_word = grant_word_next_;
+  grants_in_.push_back({slot_, grant_valid_next_, grant_word_next_, receive(slot_, grant_valid_next_, grant_word_next_)});
+  while (grants_in_.size() > 64) grants_in_.pop_front();
+
+  const tb::EgressReport report = egress_[kCardPort].report();
+  uint32_t freed = 0;
+  unsigned empty = 0;
+  std::array<int, 4> freed_classes{};
+  for (int c = 0; c < kClasses; ++c) {
+    freed_classes[c] = report.freed[c] & 0xFF;
+    freed |= static_cast<uint32_t>(freed_classes[c]) << (8 * c);
+    empty |= (report.empty[c] ? 1u : 0u) << c;
+  }
+  top_->eg_freed = freed;
+  top_->eg_empty = empty;
+  top_->eg_xoff = report.xoff;
+
+#ifdef LPS_ITM_MODEL
+  const long slot = slot_;
+  const bool valid = grant_valid_next_;
+  const uint64_t word = grant_word_next_;
+  const bool xoff = report.xoff;
+  model_call([=](itm::CardModel& model) {
+    model.grant(static_cast<uint64_t>(slot), valid, word);
+    model.egress(static_cast<uint64_t>(slot), freed_classes, empty, xoff);
+    if (slot > 0) model.advance(static_cast<uint64_t>(slot * kPhases - 1));
+  });
+  model_select(slot_);
+  model_report();
+#endif
+}
+
+// Receipt checks and lock of the card, from the words driven to it. A word
+// in the slots of the CTRL write is taken as not received.
+bool Bench::receive(long slot, bool valid, uint64_t word) {
+  lock_.count = lock_.ever_locked ? (lock_.count + 1) & 0xFF : static_cast<int>(slot & 0xFF);
+  if (!card_enabled_ || slot * kPhases <= enable_last_cycle_ || !valid) return false;
+  if (slot <= lock_.withhold_until) return false;
+  if (!tb::crc_ok(word)) return false;
+  const tb::GrantWord fields = tb::decode_grant(word);
+  if (fields.marker) {
+    lock_.locked = true;
+    lock_.ever_locked = true;
+    lock_.count = fields.seq;
+    lock_.errors = 0;
+    return true;
+  }
+  if (!lock_.locked || fields.seq == lock_.count) {
+    lock_.errors = 0;
+    return true;
+  }
+  if (++lock_.errors >= lock_loss_) {
+    lock_.locked = false;
+    lock_.errors = 0;
+    lock_.withhold_until = slot + 256;
+    ++stats_.lock_losses;
+  }
+  return false;
+}
+
+// Cells and the ingress word of one card slot, checked against the grants
+// the card received, the DRAM writes and the packets taken.
+void Bench::card_outputs(long slot) {
+#ifdef LPS_ITM_MODEL
+  {
+    const bool valid = ing_valid_;
+    const uint64_t word = ing_word_;
+    std::array<bool, 2> present{};
+    for (int sub = 0; sub < 2; ++sub) present[sub] = beat_valid_[4 * sub] && beat_first_[4 * sub];
+    const std::array<CellBytes, 2> cells = cells_;
+    model_call([=](itm::CardModel& model) {
+      model.observe_ingress(static_cast<uint64_t>(slot), valid, word);
+      for (int sub = 0; sub < kGrants; ++sub)
+        model.observe_cell(static_cast<uint64_t>(slot), sub, present[sub], cells[sub].data());
+    });
+  }
+#endif
+
+  // grant word received D slots before
+  const long received = slot - spec_.grant_delay;
+  tb::GrantWord grant_word;
+  bool accepted = false;
+  for (const GrantIn& entry : grants_in_)
+    if (entry.slot == received && entry.accepted) {
+      grant_word = tb::decode_grant(entry.word);
+      accepted = true;
+    }
+  if (accepted && kGrants == 2 && grant_word.grant[0].valid && grant_word.grant[1].valid &&
+      grant_word.grant[0].out_port == grant_word.grant[1].out_port &&
+      grant_word.grant[0].tclass == grant_word.grant[1].tclass)
+    ++stats_.double_grants;
+
+  std::vector<tb::Cell> dispatched;
+  std::array<int, kVoqs> departed{};
+  for (int sub = 0; sub < 2; ++sub) {
+    int valid_beats = 0;
+    for (int k = 0; k < 4; ++k) valid_beats += beat_valid_[4 * sub + k];
+    const bool present = valid_beats > 0;
+    if (present && (valid_beats != 4 || !beat_first_[4 * sub] || beat_first_[4 * sub + 1] ||
+                    beat_first_[4 * sub + 2] || beat_first_[4 * sub + 3]))
+      fail("cells", "slot " + std::to_string(slot) + " sub-slot " + std::to_string(sub) +
+                        " cell_valid or cell_first out of step with the four beats");
+    if (sub >= kGrants) {
+      if (present) fail("cells", "slot " + std::to_string(slot) + " cell in sub-slot B of a one-grant build");
+      continue;
+    }
+
+    const tb::Grant& grant = grant_word.grant[sub];
+    const bool expected = accepted && grant.valid;
+    if (!present) {
+      if (expected)
+        fail("cells", "slot " + std::to_string(slot) + " sub-slot " + std::to_string(sub) +
+                          " no cell for the grant to output " + std::to_string(grant.out_port) + " class " +
+                          std::to_string(grant.tclass));
+      continue;
+    }
+    if (!expected && received * kPhases > enable_last_cycle_ + kPhases) {
+      fail("cells", "slot " + std::to_string(slot) + " sub-slot " + std::to_string(sub) + " cell without a grant");
+      continue;
+    }
+
+    const int voq = grant.out_port * kClasses + grant.tclass;
+    const bool data = checker_.cell(slot, sub, voq, cells_[sub]);
+
+    ++stats_.progress;
+    const long grid = slot + card_base_slot_;
+    const bool in_window = grid >= stats_.window_first && grid < stats_.window_last;
+    if (data) {
+      if (in_window) ++stats_.departed_in_window;
+      if (voq < kVoqs) {
+        const Header header = parse_header(cells_[sub].data());
+        const int skipped = (header.seq - expect_seq_[voq] + 65536) % 65536;
+        if (skipped < 32768) {
+          stats_.discarded += skipped;
+          departed[voq] += skipped;
+        }
+        expect_seq_[voq] = (header.seq + 1) % 65536;
+        ++departed[voq];
+      }
+    } else {
+      ++stats_.nulls;
+      if (voq < kVoqs && occupancy_[voq] - departed[voq] <= 0) ++stats_.phantom;
+    }
+
+    tb::Cell cell;
+    cell.id = (uint64_t{1} << 40) + next_cell_id_++;
+    cell.in_port = kCardPort;
+    cell.out_port = grant.out_port;
+    cell.tclass = grant.tclass;
+    cell.null = !data;
+    cell.engine = sub;
+    dispatched.push_back(cell);
+  }
+  int slot_cells = 0;
+  for (const tb::Cell& cell : dispatched) slot_cells += cell.null ? 0 : 1;
+  if (slot_cells == 2) ++stats_.two_cell_slots;
+  for (int v = 0; v < kVoqs; ++v) occupancy_[v] -= departed[v];
+
+  // ingress word
+  if (!ing_valid_) last_silent_slot_ = slot;
+  if (ing_valid_) {
+    if (!tb::crc_ok(ing_word_)) fail("link", "slot " + std::to_string(slot) + " ingress word CRC wrong " + hex(ing_word_));
+    const tb::IngressWord word = tb::decode_ingress(ing_word_);
+    check_records(slot, word);
+  }
+
+  card_dispatched_ = std::move(dispatched);
+}
+
+// Records leave in write response order, at the latest in the word of the
+// slot after the one whose phase 5 first saw them.
+void Bench::check_records(long slot, const tb::IngressWord& word) {
+  const long cutoff = (slot - 1) * kPhases + 4;   // responses up to phase 4 of the slot before
+  int ready = 0;
+  for (const Record& record : records_)
+    if (record.cycle <= cutoff) ++ready;
+  const int expected = std::min(ready, 2);
+  if (word.arr_count != expected)
+    fail("link", "slot " + std::to_string(slot) + " arr_count " + std::to_string(word.arr_count) + ", expected " +
+                     std::to_string(expected) + " of " + std::to_string(ready) + " write responses waiting");
+
+  for (int a = 0; a < word.arr_count && a < 2; ++a) {
+    if (records_.empty()) {
+      fail("link", "slot " + std::to_string(slot) + " arrival record without a write response");
+      break;
+    }
+    const Record record = records_.front();
+    records_.pop_front();
+    const int voq = word.arr[a].out_port * kClasses + word.arr[a].tclass;
+    if (voq != record.voq)
+      fail("link", "slot " + std::to_string(slot) + " arrival of VOQ " + std::to_string(voq) + ", write response was VOQ " +
+                       std::to_string(record.voq));
+    if (record.voq < kVoqs) ++occupancy_[record.voq];
+
+    const long response_slot = record.cycle / kPhases;
+    const long latency = slot - response_slot;
+    ++stats_.records;
+    stats_.record_max = std::max(stats_.record_max, latency);
+    // a withheld word takes no records
+    const bool sent_since = last_silent_slot_ <= response_slot;
+    if (record.queue_empty && sent_since && latency > (record.cycle % kPhases <= 4 ? 1 : 2)) ++stats_.record_late;
+  }
+
+  // snapshot after this slot's departures and before its own records
+  if (spec_.dram.write_error == 0.0 && spec_.dram.read_error == 0.0) {
+    const int out_port = word.seq >> 2;
+    const int tclass = word.seq & 3;
+    int announced = 0;
+    if (out_port < kOutputs) {
+      announced = occupancy_[out_port * kClasses + tclass];
+      for (int a = 0; a < word.arr_count && a < 2; ++a)
+        if (word.arr[a].out_port == out_port && word.arr[a].tclass == tclass) --announced;
+    }
+    if (word.snap_count != std::min(announced, 511))
+      fail("link", "slot " + std::to_string(slot) + " snap_count " + std::to_string(word.snap_count) + " for VOQ " +
+                       std::to_string(word.seq) + ", announced cells " + std::to_string(announced));
+  }
+}
+
+// One slot of the scheduler with the card on port 0 and testbench line cards
+// on the others. The card's slot k is the scheduler's slot k, and the grant
+// word delivered in it reaches the card in phase 0 of slot k + 1.
+void Bench::scheduler_slot(long slot) {
+  std::vector<tb::Cell> arriving;
+  std::vector<bool> valid(kPorts);
+  std::vector<uint64_t> words(kPorts);
+
+  for (int p = 0; p < kPorts; ++p) {
+    const tb::LinkWord sent{tx_valid_[p], tx_word_[p], 0};
+    const long traffic_slot = traffic_start_ < 0 ? -1 : slot - traffic_start_;
+    const tb::LinkWord delivered = grant_links_[p].transfer(sent, traffic_slot);
+
+    tb::LinkWord ingress;
+    std::vector<tb::Cell> dispatched;
+    if (p == kCardPort) {
+      grant_valid_next_ = delivered.valid;
+      grant_word_next_ = delivered.valid ? delivered.word : 0;
+      ingress = {ing_valid_, ing_word_, 0};
+      dispatched = std::move(card_dispatched_);
+      card_dispatched_.clear();
+    } else {
+      std::vector<tb::Destination> destinations;
+      if (generating_ && slot >= traffic_start_ && slot < traffic_end_) background_.generate(p, slot, destinations);
+      for (const tb::Destination& destination : destinations) {
+        tb::Cell cell;
+        cell.id = next_cell_id_++;
+        cell.in_port = p;
+        cell.out_port = destination.out_port;
+        cell.tclass = destination.tclass;
+        cards_[p - 1].accept(cell);
+      }
+      const tb::GrantDelivery delivery{delivered.valid, delivered.word, 0};
+      ingress = {true, cards_[p - 1].step(delivery, egress_[p].report(), dispatched), 0};
+    }
+    std::vector<tb::Cell> arrived = data_lines_[p].transfer(std::move(dispatched));
+    arriving.insert(arriving.end(), arrived.begin(), arrived.end());
+    const tb::LinkWord sampled = ingress_links_[p].transfer(ingress, traffic_slot);
+    valid[p] = sampled.valid;
+    words[p] = sampled.valid ? sampled.word : 0;
+  }
+
+  // crossbar and egress
+  std::vector<std::string> errors;
+  crossbar_.switch_cells(slot, 0, xbar_, arriving, egress_, errors);
+  for (const std::string& text : errors) fail("xbar", text);
+  for (int o = 0; o < kPorts; ++o) {
+    bool held = false;
+    for (const HoldSpec& hold : spec_.holds)
+      held |= traffic_start_ >= 0 && hold.output == o && slot - traffic_start_ >= hold.from &&
+              slot - traffic_start_ < hold.from + hold.length;
+    for (int k = 0; k < spec_.egress_drain && !held; ++k) {
+      tb::Cell cell;
+      egress_[o].drain(cell);
+    }
+  }
+
+  // scheduler step, giving the grant words and configuration of the next slot
+  try {
+    scheduler_->step(valid, words);
+  } catch (const std::exception& error) {
+    fail("scheduler", std::string("scheduler model stopped: ") + error.what());
+    return;
+  }
+  for (int p = 0; p < kPorts; ++p) {
+    tx_valid_[p] = scheduler_->tx_valid(p);
+    tx_word_[p] = tx_valid_[p] ? scheduler_->tx_word(p) : 0;
+  }
+  for (int e = 0; e < kGrants; ++e)
+    for (int o = 0; o < kPorts; ++o) {
+      const lps::Xbar entry = scheduler_->xbar(e, o);
+      xbar_[e][o] = {entry.valid, entry.in_port};
+    }
+
+  if (!links_up_) {
+    bool all = true;
+    for (int p = 0; p < kPorts; ++p) all &= scheduler_->link_state(p) == kLinkUp;
+    links_up_ = all;
+  }
+}
+
+// A case that stops moving while work is left fails.
+void Bench::track_progress(long slot) {
+  if (stats_.progress != stats_.progress_seen) {
+    stats_.progress_seen = stats_.progress;
+    stats_.progress_slot = slot;
+    return;
+  }
+  if (generating_ && !stop_ && slot - stats_.progress_slot > spec_.watchdog && !drained()) {
+    std::string waiting;
+    if (source_.busy()) waiting += ", a packet to send";
+    if (!dram_.idle()) waiting += ", DRAM accesses open";
+    if (!records_.empty()) waiting += ", " + std::to_string(records_.size()) + " records to send";
+    const long open = open_packets();
+    if (open > 0) waiting += ", " + std::to_string(open) + " packets to deliver";
+    fail("watchdog", "no progress in " + std::to_string(spec_.watchdog) + " slots up to slot " + std::to_string(slot) +
+                         waiting);
+    stop_ = true;
+  }
+}
+
+// Every read goes to the reference model. CNT_CELL_DEPARTED is also held to
+// the cells seen, which it leads by up to two slots, because a departure is
+// decided in the slot before its cell leaves.
+void Bench::watch_read() {
+  const uint32_t address = spec_.watches[stats_.watch_reads % spec_.watches.size()];
+  const long before = checker_.data_cells();
+  const long first_slot = slot_;
+  const uint32_t value = reg_read(address);
+  const long after = checker_.data_cells();
+  ++stats_.watch_reads;
+  if (address != kCounterBase + 4u * kDeparted) return;
+  if (static_cast<long>(value) < before || static_cast<long>(value) > after + 2 * kGrants) {
+    if (++stats_.watch_wrong <= 5)
+      fail("counters", "CNT_CELL_DEPARTED read " + std::to_string(value) + " in slots " + std::to_string(first_slot) +
+                           " to " + std::to_string(slot_) + ", cells seen " + std::to_string(before) + " to " +
+                           std::to_string(after));
+  }
+}
+
+// Dropped packets never leave the card, so a quiet card is drained when the
+// drop counters account for every packet not delivered.
+void Bench::read_drops() {
+  long drops = 0;
+  for (const int counter : {kDropMeta, kDropNotReady, kDropAdmission}) drops += reg_read(kCounterBase + 4u * counter);
+  drops_seen_ = drops;
+}
+
+bool Bench::drained() const {
+  if (source_.busy() || !dram_.idle() || !records_.empty()) return false;
+  if (checker_.packets_delivered() + checker_.skipped_count() >= source_.packets_started() - packets_base_)
+    return true;
+  if (static_cast<long>(checker_.undelivered().size()) == drops_seen_) return true;
+#ifdef LPS_ITM_MODEL
+  // Packets lost to DRAM errors are never delivered, so the card is empty
+  // when the model holds no cell and no claim.
+  if (checker_.errors_expected() && !model_logging_ && !candidates_.empty()) {
+    for (int v = 0; v < kVoqs; ++v) {
+      const itm::VoqState voq = candidates_[0].model->voq(v);
+      if (voq.claim || voq.occupancy) return false;
+    }
+    return true;
+  }
+#endif
+  return open_packets() == 0;
+}
+
+// Packets not delivered that the reference model has not dropped
+long Bench::open_packets() const {
+  long open = 0;
+  for (const Packet& packet : checker_.undelivered()) {
+    bool dropped = false;
+#ifdef LPS_ITM_MODEL
+    if (!model_logging_ && !candidates_.empty()) {
+      const itm::Verdict verdict = candidates_[0].model->verdict(static_cast<int>(packet.id));
+      dropped = verdict != itm::VERDICT_ADMIT && verdict != itm::VERDICT_PENDING;
+    }
+#endif
+    open += dropped ? 0 : 1;
+  }
+  return open;
+}
+
+// =============================================================================
+// Card reference model
+// =============================================================================
+
+bool Bench::model_on() const {
+#ifdef LPS_ITM_MODEL
+  return spec_.model;
+#else
+  return false;
+#endif
+}
+
+#ifdef LPS_ITM_MODEL
+itm::Settings Bench::model_settings() const {
+  itm::Settings settings = kGrants == 1 ? itm::iq8_settings() : itm::cioq8_settings();
+  if (kOutputs != 8) {
+    settings.outputs = kOutputs;
+    settings.pages = kBuildPages;
+    settings.head_cells = kHeadCells;
+    settings.record_depth = 128;
+  }
+  settings.card_port = kCardPort;
+  settings.grant_delay = spec_.grant_delay;
+  settings.dram_base = spec_.dram_base;
+  settings.dram_pages = pages_;
+  for (const RegisterWrite& write : spec_.writes) {
+    const uint32_t data = write.data;
+    switch (write.address) {
+      case 0x010: settings.flush_timeout = data & 0xFFFF; break;
+      case 0x014:
+        settings.bucket_rate = data & 0xFF;
+        settings.bucket_depth = (data >> 8) & 0xFF;
+        break;
+      case 0x024: settings.adm_reserve = data & 0x7FFF; break;
+      case 0x028: settings.lock_loss = data & 0xFF; break;
+      case 0x050:
+      case 0x054:
+      case 0x058:
+      case 0x05C: {
+        const int tclass = static_cast<int>((write.address - 0x050) / 4);
+        settings.cap[tclass] = data & 0x7FFFF;
+        settings.alpha[tclass] = (data >> 24) & 0xF;
+        break;
+      }
+      default: break;
+    }
+  }
+  return settings;
+}
+
+// Calls are logged until the enable slot is chosen, so that every candidate
+// sees the whole run from reset.
+void Bench::model_call(const ModelCall& call) {
+  if (!model_on()) return;
+  if (model_logging_) model_log_.push_back(call);
+  for (Candidate& candidate : candidates_) call(*candidate.model);
+}
+
+// The core sees CTRL.enable in some slot of the APB write, so every slot of
+// the access is tried and the run that matches the card is kept.
+void Bench::model_candidates(long first_slot, long last_slot) {
+  if (last_slot - first_slot >= kCandidates) {
+    fail("apb", "CTRL write spans slots " + std::to_string(first_slot) + " to " + std::to_string(last_slot));
+    first_slot = last_slot - kCandidates + 1;
+  }
+  try {
+    for (long slot = first_slot; slot <= last_slot; ++slot) {
+      Candidate candidate{slot, std::make_unique<itm::CardModel>(model_settings())};
+      candidate.model->enable(static_cast<uint64_t>(slot));
+      for (const ModelCall& call : model_log_) call(*candidate.model);
+      candidates_.push_back(std::move(candidate));
+    }
+  } catch (const std::exception& error) {
+    fail("model", std::string("card model cannot be built: ") + error.what());
+    candidates_.clear();
+  }
+  select_at_ = last_slot + spec_.grant_delay + kSelectSlack;
+}
+
+void Bench::model_select(long slot) {
+  if (!model_logging_ || candidates_.empty() || slot < select_at_) return;
+  size_t best = 0;
+  for (size_t k = 1; k < candidates_.size(); ++k)
+    if (candidates_[k].model->errors().size() < candidates_[best].model->errors().size()) best = k;
+  Candidate chosen = std::move(candidates_[best]);
+  candidates_.clear();
+  candidates_.push_back(std::move(chosen));
+  model_enable_slot_ = candidates_[0].enable_slot;
+  model_logging_ = false;
+  model_log_.clear();
+  model_log_.shrink_to_fit();
+  figure("card model enable slot", std::to_string(model_enable_slot_));
+}
+
+void Bench::model_report() {
+  if (model_logging_ || candidates_.empty()) return;
+  Candidate& candidate = candidates_[0];
+  const std::vector<std::string>& errors = candidate.model->errors();
+  for (; candidate.errors_seen < errors.size(); ++candidate.errors_seen)
+    fail("model", errors[candidate.errors_seen]);
+}
+#endif
+
+// =============================================================================
+// Results
+// =============================================================================
+
+// Each check prints its first errors, so that one check cannot hide another.
+void Bench::fail(const std::string& check, const std::string& text) {
+  if (std::find(failed_.begin(), failed_.end(), check) == failed_.end()) failed_.push_back(check);
+  const long count = ++errors_[check];
+  if (count <= static_cast<long>(kErrorLimit)) std::printf("  %s: %s\n", check.c_str(), text.c_str());
+  if (count == static_cast<long>(kErrorLimit)) std::printf("  %s: further errors not printed\n", check.c_str());
+}
+
+void Bench::figure(const std::string& label, const std::string& value) {
+  std::printf("  %-34s %s\n", (label + ":").c_str(), value.c_str());
+}
+
+void Bench::target(const std::string& name, double value, bool minimum, double limit) {
+  const bool pass = minimum ? value >= limit : value <= limit;
+  std::printf("  target %-10s %-12s %s %-10s %s\n", name.c_str(), fixed(value).c_str(), minimum ? ">=" : "<=",
+              fixed(limit).c_str(), pass ? "pass" : "FAIL");
+  if (!pass) fail("target", name + " " + fixed(value) + (minimum ? " below " : " above ") + fixed(limit));
+}
+
+// The VOQ status window after the drain, against the testbench's own
+// occupancy and the reference model's pages. With every packet out, a VOQ
+// claims only the cells it holds and keeps at most its tail page. A
+// selection above the build's outputs reads zero.
+void Bench::check_voq_window() {
+  long pages = 0;
+  const int selections = std::min(kVoqs + kClasses, 256);
+  for (int v = 0; v < selections; ++v) {
+    reg_write(kVoqSel, static_cast<uint32_t>(v));
+    const uint32_t occupancy = reg_read(kVoqOcc, false) & 0x7FFFF;
+    const uint32_t cells = reg_read(kVoqCells, false) & 0x7FFFF;
+    const uint32_t held = reg_read(kVoqPages, false) & 0x7FFF;
+    const std::string where = "VOQ " + std::to_string(v) + " after the drain: ";
+    if (v >= kVoqs) {
+      if (occupancy || cells || held)
+        fail("registers", where + "VOQ_OCC, VOQ_CELLS or VOQ_PAGES not zero above the build's outputs");
+      continue;
+    }
+    pages += held;
+    if (!checker_.errors_expected() && static_cast<int>(occupancy) != occupancy_[v])
+      fail("registers", where + "VOQ_OCC " + std::to_string(occupancy) + ", announced cells left " +
+                            std::to_string(occupancy_[v]));
+    if (cells != occupancy) fail("registers", where + "VOQ_CELLS " + std::to_string(cells) + ", VOQ_OCC " +
+                                                  std::to_string(occupancy));
+    if (held > 1) fail("registers", where + "VOQ_PAGES " + std::to_string(held) + " beyond its tail page");
+#ifdef LPS_ITM_MODEL
+    if (!candidates_.empty()) {
+      const itm::VoqState state = candidates_[0].model->voq(v);
+      if (static_cast<int>(occupancy) != state.occupancy || static_cast<int>(held) != state.pages)
+        fail("registers", where + "VOQ_OCC and VOQ_PAGES " + std::to_string(occupancy) + " and " +
+                              std::to_string(held) + ", model " + std::to_string(state.occupancy) + " and " +
+                              std::to_string(state.pages));
+    }
+#endif
+  }
+  const long free = (reg_read(kStatus, false) >> 16) & 0x7FFF;
+  if (free + pages != pages_)
+    fail("registers", "STATUS.free_pages " + std::to_string(free) + " and VOQ_PAGES " + std::to_string(pages) +
+                          " after the drain do not add up to DRAM_PAGES " + std::to_string(pages_));
+}
+
+// IRQ_STATUS after the drain holds the events of the run, and irq follows
+// it under IRQ_ENABLE until the bits are cleared.
+void Bench::check_irq() {
+  const bool write_errors = dram_.write_errors() > write_errors_base_;
+  const bool read_errors = dram_.read_errors() > read_errors_base_;
+  const uint32_t expected =
+      (write_errors ? 1u : 0u) | (stats_.discarded || read_errors ? 2u : 0u) | (stats_.lock_losses ? 4u : 0u);
+  const uint32_t status = reg_read(kIrqStatus) & kIrqBits;
+  if (status != expected)
+    fail("irq", "IRQ_STATUS " + hex(status) + " after the drain, events give " + hex(expected));
+  for (int k = 0; k < 16; ++k) advance();
+  if (static_cast<bool>(top_->irq) != ((status & irq_enable_) != 0))
+    fail("irq", "irq " + std::to_string(top_->irq) + " with IRQ_STATUS " + hex(status) + " and IRQ_ENABLE " +
+                    hex(irq_enable_));
+  if (!status) return;
+
+  reg_write(kIrqStatus, status);
+  const uint32_t cleared = reg_read(kIrqStatus) & kIrqBits;
+  if (cleared) fail("irq", "IRQ_STATUS " + hex(cleared) + " after writing ones to clear " + hex(status));
+  for (int k = 0; k < 16; ++k) advance();
+  if (top_->irq) fail("irq", "irq high after IRQ_STATUS was cleared");
+}
+
+void Bench::finish() {
+  // counters, read after the drain
+  std::array<uint32_t, kCounters> counters{};
+  for (int k = 0; k < kCounters; ++k) counters[k] = reg_read(kCounterBase + 4u * k);
+
+#ifdef LPS_ITM_MODEL
+  if (model_on() && !candidates_.empty()) {
+    if (model_logging_) model_select(select_at_);
+    try {
+      candidates_[0].model->advance(static_cast<uint64_t>(cycle_ > 0 ? cycle_ - 1 : 0));
+      candidates_[0].model->finish();
+    } catch (const std::exception& error) {
+      fail("model", std::string("card model stopped: ") + error.what());
+    }
+    model_report();
+    figure("card model checks", std::to_string(candidates_[0].model->checks()));
+    for (int k = 0; k < kCounters; ++k) {
+      const uint32_t expected = candidates_[0].model->counter(static_cast<itm::Counter>(k));
+      if (expected != counters[k])
+        figure(std::string(kCounterNames[k]) + " in the model", std::to_string(expected) + ", read " +
+                                                                    std::to_string(counters[k]));
+    }
+  }
+#endif
+
+  // After the drain an announced cell still counted was discarded without a
+  // later cell of its VOQ to show the gap.
+  if (drained())
+    for (int v = 0; v < kVoqs; ++v) stats_.discarded += std::max(0, occupancy_[v]);
+  check_irq();
+  if (drained()) check_voq_window();
+
+  // packets against the cells that left
+  for (const std::string& text : checker_.errors()) fail("cells", text);
+  const std::vector<Packet> missing = checker_.undelivered();
+  long dropped = 0;
+  const long drops = static_cast<long>(counters[kDropMeta]) + counters[kDropNotReady] + counters[kDropAdmission];
+  for (const Packet& packet : missing) {
+    bool admitted = true;
+#ifdef LPS_ITM_MODEL
+    if (model_on() && !candidates_.empty()) {
+      const itm::Verdict verdict = candidates_[0].model->verdict(static_cast<int>(packet.id));
+      admitted = verdict == itm::VERDICT_ADMIT || verdict == itm::VERDICT_PENDING;
+    }
+#endif
+    if (admitted && !checker_.errors_expected()) {
+      if (++dropped <= 5)
+        fail("packets", "packet " + std::to_string(packet.id) + " to VOQ " + std::to_string(packet.voq()) + " of " +
+                            std::to_string(packet.length) + " bytes taken in slot " + std::to_string(packet.start_slot) +
+                            " never left the card");
+    }
+  }
+  if (!checker_.errors_expected() && static_cast<long>(missing.size()) != drops)
+    fail("packets", std::to_string(missing.size()) + " packets never left the card, drop counters give " +
+                        std::to_string(drops));
+  const long taken = source_.packets_started() - packets_base_;
+  if (static_cast<long>(counters[kAccepted]) + drops != taken)
+    fail("counters", "accepted " + std::to_string(counters[kAccepted]) + " plus dropped " + std::to_string(drops) +
+                         ", packets taken " + std::to_string(taken));
+  if (static_cast<long>(counters[kNullPhantom]) != stats_.phantom)
+    fail("counters", "CNT_NULL_PHANTOM " + std::to_string(counters[kNullPhantom]) + ", phantom null cells seen " +
+                         std::to_string(stats_.phantom));
+  if (static_cast<long>(counters[kLockLost]) != stats_.lock_losses)
+    fail("counters", "CNT_LOCK_LOST " + std::to_string(counters[kLockLost]) + ", losses of lock expected " +
+                         std::to_string(stats_.lock_losses));
+  const long late_nulls = stats_.nulls - stats_.phantom - stats_.discarded;
+  if (static_cast<long>(counters[kNullLate]) != late_nulls)
+    fail("counters", "CNT_NULL_LATE " + std::to_string(counters[kNullLate]) + ", late null cells seen " +
+                         std::to_string(late_nulls));
+  if (static_cast<long>(counters[kNullReadErr]) != stats_.discarded)
+    fail("counters", "CNT_NULL_READ_ERR " + std::to_string(counters[kNullReadErr]) + ", cells discarded " +
+                         std::to_string(stats_.discarded));
+  if (!checker_.errors_expected() && static_cast<long>(counters[kAbort]) != checker_.packets_aborted())
+    fail("counters", "CNT_ABORT " + std::to_string(counters[kAbort]) + ", aborted packets delivered " +
+                         std::to_string(checker_.packets_aborted()));
+  if (static_cast<long>(counters[kDeparted]) != checker_.data_cells())
+    fail("counters", "CNT_CELL_DEPARTED " + std::to_string(counters[kDeparted]) + ", cells seen " +
+                         std::to_string(checker_.data_cells()));
+
+  // measurements
+  const long cells = checker_.data_cells();
+  const double use = cells ? static_cast<double>(checker_.payload_bytes()) / (cells * kPayloadBytes) : 0.0;
+  const long window = std::max(1L, stats_.window_last - stats_.window_first);
+  const double written_rate = static_cast<double>(stats_.written_in_window) / window;
+  const double departed_rate = static_cast<double>(stats_.departed_in_window) / window;
+  const long late = late_nulls;
+  figure("packets taken", std::to_string(source_.packets_started()) + " (" + std::to_string(source_.bytes_started()) +
+                              " bytes)");
+  figure("packets delivered", std::to_string(checker_.packets_delivered()) + " (" +
+                                  std::to_string(checker_.packets_aborted()) + " aborted)");
+  figure("packets not delivered", std::to_string(missing.size()));
+  if (spec_.core_reset_at >= 0) figure("packets lost at the core reset", std::to_string(packets_lost_));
+  figure("payload use", fixed(use));
+  figure("input held back", std::to_string(stats_.held) + " cycles, " + std::to_string(stats_.held_with_room) +
+                                " with room in the write buffer");
+  figure("cells written per slot", fixed(written_rate) + " in slots " + std::to_string(stats_.window_first) + " to " +
+                                       std::to_string(stats_.window_last - 1));
+  figure("cells departed per slot", fixed(departed_rate));
+  figure("cells and null cells", std::to_string(cells) + " and " + std::to_string(stats_.nulls));
+  figure("null cells phantom, late or bad", std::to_string(stats_.phantom) + ", " + std::to_string(late) +
+                                                " (" + std::to_string(stats_.discarded) + " cells discarded)");
+  figure("losses of lock", std::to_string(stats_.lock_losses));
+  figure("slots with two cells", std::to_string(stats_.two_cell_slots));
+  figure("two grants to one VOQ", std::to_string(stats_.double_grants) + " grant words");
+  figure("record latency", "at most " + std::to_string(stats_.record_max) + " slots over " +
+                               std::to_string(stats_.records) + " records, " + std::to_string(stats_.record_late) +
+                               " late on an empty queue");
+  if (!spec_.watches.empty())
+    figure("registers watched", std::to_string(stats_.watch_reads) + " reads, " + std::to_string(stats_.watch_wrong) +
+                                    " of CNT_CELL_DEPARTED wrong");
+  const long cycles = std::max(1L, cycle_ - stats_.cycle_start);
+  figure("read channel use", fixed(static_cast<double>(dram_.r_busy_cycles() - stats_.r_busy_start) / cycles));
+  figure("DRAM read latency", "at most " + std::to_string(dram_.read_latency_max()) + " cycles");
+  figure("DRAM errors injected", std::to_string(dram_.write_errors()) + " write, " +
+                                     std::to_string(dram_.read_errors()) + " read");
+  for (int k = 0; k < kCounters; ++k)
+    if (counters[k]) figure(kCounterNames[k], std::to_string(counters[k]));
+
+  if (stats_.record_late) fail("link", std::to_string(stats_.record_late) + " records later than the latency table");
+  for (const TargetSpec& spec : spec_.targets) {
+    const std::string& name = spec.name;
+    if (name == "use") target(name, use, true, spec.value);
+    else if (name == "held") target(name, static_cast<double>(stats_.held_with_room), false, spec.value);
+    else if (name == "cellrate") target(name, written_rate, false, spec.value);
+    else if (name == "departs") target(name, departed_rate, true, spec.value);
+    else if (name == "late") target(name, static_cast<double>(late), false, spec.value);
+    else if (name == "phantom") target(name, static_cast<double>(stats_.phantom), false, spec.value);
+    else if (name == "readerr") target(name, static_cast<double>(stats_.discarded), false, spec.value);
+    else if (name == "record") target(name, static_cast<double>(stats_.record_max), false, spec.value);
+    else if (name == "double") target(name, static_cast<double>(stats_.double_grants), true, spec.value);
+    else if (name == "drops") target(name, static_cast<double>(drops), false, spec.value);
+    else if (name == "packets") target(name, static_cast<double>(checker_.packets_delivered()), true, spec.value);
+    else if (name == "nulls") target(name, static_cast<double>(stats_.nulls), false, spec.value);
+  }
+}
+
+bool Bench::run() {
+  std::printf("%s: seed %s, build %s, D %d, card link %d + %d slots\n", spec_.name.c_str(), spec_.seed.c_str(),
+              spec_.build.c_str(), spec_.grant_delay, spec_.grant_link, spec_.ingress_link);
+#ifndef LPS_ITM_MODEL
+  if (spec_.model) fail("model", "card reference model not built into this testbench");
+#endif
+
+  reset_both();
+  configure();
+
+  // free list
+  wait_ready();
+
+  // every scheduler port up, the card's included
+  const long up_by = grid_slot_ + kBringUpLimit;
+  while (!stop_ && !links_up_ && grid_slot_ < up_by) run_slots(1);
+  if (!links_up_) {
+    std::string down;
+    for (int p = 0; p < kPorts; ++p)
+      if (scheduler_->link_state(p) != kLinkUp) down += " " + std::to_string(p);
+    fail("bringup", "scheduler ports not up after " + std::to_string(kBringUpLimit) + " slots:" + down);
+  }
+  figure("links up at slot", std::to_string(grid_slot_));
+
+  // traffic, then the drain
+  traffic_start_ = grid_slot_ + 1;
+  traffic_end_ = traffic_start_ + spec_.slots;
+  stats_.window_first = traffic_start_ + spec_.warmup;
+  stats_.window_last = spec_.window > 0 ? stats_.window_first + spec_.window : traffic_end_;
+  stats_.progress_slot = grid_slot_;
+  for (const FaultSpec& fault : spec_.faults) {
+    tb::LinkFaults& faults = (fault.grant ? grant_links_ : ingress_links_)[kCardPort].faults();
+    if (fault.kind == "corrupt") faults.corrupt = fault.rate;
+    if (fault.kind == "drop") faults.drop = fault.rate;
+    if (fault.kind == "duplicate") faults.duplicate = fault.rate;
+    if (fault.kind == "stale") {
+      faults.stale = fault.rate;
+      faults.stale_age = fault.length;
+    }
+    if (fault.kind == "loss") faults.losses.push_back({fault.at, fault.at + fault.length - 1});
+  }
+  stats_.r_busy_start = dram_.r_busy_cycles();
+  stats_.cycle_start = cycle_;
+  generating_ = !stop_ && links_up_;
+  const long apb_reset_slot = spec_.apb_reset_at >= 0 ? traffic_start_ + spec_.apb_reset_at : traffic_end_;
+  const long core_reset_slot = spec_.core_reset_at >= 0 ? traffic_start_ + spec_.core_reset_at : traffic_end_;
+  for (const long until : {std::min(apb_reset_slot, core_reset_slot), std::max(apb_reset_slot, core_reset_slot),
+                           traffic_end_}) {
+    while (generating_ && !stop_ && grid_slot_ < until) {
+      if (!spec_.watches.empty()) watch_read();
+      else run_slots(1);
+    }
+    if (stop_ || until == traffic_end_) continue;
+    if (until == apb_reset_slot) reset_apb();
+    if (until == core_reset_slot) reset_core();
+  }
+  for (tb::Link& link : grant_links_) link.faults() = tb::LinkFaults{};
+  for (tb::Link& link : ingress_links_) link.faults() = tb::LinkFaults{};
+  const long drain_by = grid_slot_ + spec_.drain;
+  while (!stop_ && grid_slot_ < drain_by && !drained()) {
+    if (!spec_.watches.empty()) watch_read();
+    else run_slots(8);
+    if (grid_slot_ - stats_.progress_slot > kQuietSlots) read_drops();
+  }
+  if (!stop_ && generating_ && !drained())
+    figure("drain", "incomplete after " + std::to_string(spec_.drain) + " slots");
+  run_slots(std::max(8, spec_.grant_delay + 8));
+
+  finish();
+  const bool pass = failed_.empty();
+  std::string checks;
+  for (const std::string& check : failed_) checks += (checks.empty() ? "" : ", ") + check;
+  std::printf("%s: %s%s\n", spec_.name.c_str(), pass ? "PASS" : "FAIL", pass ? "" : (" (" + checks + ")").c_str());
+  return pass;
+}
+
+}  // namespace itm_tb

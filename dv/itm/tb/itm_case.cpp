@@ -1,0 +1,324 @@
+// =============================================================================
+// itm_case.cpp : ITM testbench case parser
+// =============================================================================
+#include "itm_case.h"
+
+#include <fstream>
+#include <map>
+#include <sstream>
+#include <stdexcept>
+
+namespace itm_tb {
+
+namespace {
+
+const std::map<std::string, uint32_t> kRegisters = {
+    {"GRANT_DELAY", 0x00C},  {"FLUSH_TIMEOUT", 0x010}, {"BUCKET", 0x014},
+    {"DRAM_BASE_LO", 0x018}, {"DRAM_BASE_HI", 0x01C},  {"DRAM_PAGES", 0x020},
+    {"ADM_RESERVE", 0x024},  {"LOCK_LOSS", 0x028},     {"IRQ_ENABLE", 0x030},
+    {"ADM_CLASS0", 0x050},   {"ADM_CLASS1", 0x054},    {"ADM_CLASS2", 0x058},
+    {"ADM_CLASS3", 0x05C}};
+
+// registers the reference model checks when read
+const std::map<std::string, uint32_t> kReadable = {
+    {"STATUS", 0x008},
+    {"IRQ_STATUS", 0x02C},
+    {"CNT_PKT_ACCEPTED", 0x100},
+    {"CNT_DROP_META", 0x104},
+    {"CNT_DROP_NOT_READY", 0x108},
+    {"CNT_DROP_ADMISSION", 0x10C},
+    {"CNT_ABORT", 0x110},
+    {"CNT_CELL_CLOSED", 0x114},
+    {"CNT_EARLY_CLOSE", 0x118},
+    {"CNT_CELL_ANNOUNCED", 0x11C},
+    {"CNT_CELL_DEPARTED", 0x120},
+    {"CNT_NULL_LATE", 0x124},
+    {"CNT_NULL_PHANTOM", 0x128},
+    {"CNT_NULL_READ_ERR", 0x12C},
+    {"CNT_GRANT_CRC", 0x130},
+    {"CNT_GRANT_SEQ", 0x134},
+    {"CNT_GRANT_MISSING", 0x138},
+    {"CNT_LOCK_LOST", 0x13C},
+    {"CNT_DRAM_WRITE_ERR", 0x140},
+    {"CNT_DRAM_READ_ERR", 0x144}};
+
+const std::set<std::string> kTargets = {"use",     "held",   "cellrate", "late",   "phantom",
+                                        "readerr", "record", "departs",  "double", "drops",
+                                        "packets", "nulls"};
+
+const std::map<std::string, Channel> kChannels = {
+    {"aw", kAw}, {"w", kW}, {"b", kB}, {"ar", kAr}, {"r", kR}};
+
+struct Line {
+  std::string where;
+  std::istringstream in;
+
+  [[noreturn]] void fail(const std::string& what) const { throw std::runtime_error(where + ": " + what); }
+
+  std::string word() {
+    std::string text;
+    if (!(in >> text)) fail("missing argument");
+    return text;
+  }
+
+  bool more() {
+    in >> std::ws;
+    return !in.eof();
+  }
+
+  long integer() {
+    const std::string text = word();
+    try {
+      size_t used = 0;
+      const long value = std::stol(text, &used, 0);
+      if (used != text.size()) fail("bad number " + text);
+      return value;
+    } catch (const std::logic_error&) {
+      fail("bad number " + text);
+    }
+  }
+
+  double real() {
+    const std::string text = word();
+    try {
+      size_t used = 0;
+      const double value = std::stod(text, &used);
+      if (used != text.size()) fail("bad number " + text);
+      return value;
+    } catch (const std::logic_error&) {
+      fail("bad number " + text);
+    }
+  }
+
+  double probability() {
+    const double value = real();
+    if (value < 0.0 || value > 1.0) fail("probability out of range");
+    return value;
+  }
+};
+
+}  // namespace
+
+uint64_t seed_of(const std::string& text) {
+  uint64_t hash = 0xCBF29CE484222325ull;
+  for (const unsigned char c : text) {
+    hash ^= c;
+    hash *= 0x100000001B3ull;
+  }
+  return hash;
+}
+
+CaseSpec load_case(const std::string& path) {
+  std::ifstream file(path);
+  if (!file) throw std::runtime_error(path + ": cannot open");
+
+  CaseSpec spec;
+  spec.name = path.substr(path.find_last_of('/') + 1);
+  spec.name = spec.name.substr(0, spec.name.find('.'));
+
+  std::string text;
+  int number = 0;
+  while (std::getline(file, text)) {
+    ++number;
+    const size_t hash = text.find('#');
+    if (hash != std::string::npos) text.erase(hash);
+    Line line{path + ":" + std::to_string(number), std::istringstream(text)};
+    if (!line.more()) continue;
+    const std::string key = line.word();
+
+    if (key == "seed") {
+      spec.seed = line.word();
+    } else if (key == "build") {
+      spec.build = line.word();
+    } else if (key == "delay") {
+      spec.grant_delay = static_cast<int>(line.integer());
+      if (spec.grant_delay < 4 || spec.grant_delay > 48) line.fail("grant delay outside 4 to 48");
+    } else if (key == "rtt") {
+      spec.rtt = static_cast<int>(line.integer());
+      if (spec.rtt < 1 || spec.rtt > 64) line.fail("R outside 1 to 64");
+    } else if (key == "link") {
+      spec.grant_link = static_cast<int>(line.integer());
+      spec.ingress_link = static_cast<int>(line.integer());
+      if (spec.grant_link < 0 || spec.ingress_link < 0) line.fail("negative link delay");
+    } else if (key == "background") {
+      spec.background = line.probability();
+    } else if (key == "egress") {
+      spec.egress_drain = static_cast<int>(line.integer());
+    } else if (key == "fault") {
+      FaultSpec fault;
+      const std::string direction = line.word();
+      if (direction != "grant" && direction != "ingress") line.fail("fault direction is grant or ingress");
+      fault.grant = direction == "grant";
+      fault.kind = line.word();
+      if (fault.kind == "loss") {
+        fault.at = line.integer();
+        fault.length = line.integer();
+      } else if (fault.kind == "corrupt" || fault.kind == "drop" || fault.kind == "duplicate") {
+        fault.rate = line.probability();
+      } else if (fault.kind == "stale") {
+        fault.rate = line.probability();
+        fault.length = line.integer();
+      } else {
+        line.fail("unknown fault " + fault.kind);
+      }
+      spec.faults.push_back(fault);
+    } else if (key == "xoff") {
+      spec.xoff_threshold = static_cast<int>(line.integer());
+      if (spec.xoff_threshold < 1) line.fail("XOFF threshold below 1");
+    } else if (key == "hold") {
+      HoldSpec hold;
+      hold.output = static_cast<int>(line.integer());
+      hold.from = line.integer();
+      hold.length = line.integer();
+      if (hold.output < 0 || hold.output >= kSchedulerPorts || hold.length < 1) line.fail("bad hold");
+      spec.holds.push_back(hold);
+    } else if (key == "load") {
+      spec.load = line.real();
+      if (spec.load < 0.0 || spec.load > 1.0) line.fail("load outside 0 to 1");
+    } else if (key == "burst") {
+      spec.burst = line.real();
+      if (spec.burst < 1.0) line.fail("burst below 1");
+    } else if (key == "hotspot") {
+      spec.hotspot = line.probability();
+    } else if (key == "size") {
+      spec.sizes.clear();
+      while (line.more()) {
+        const std::string size = line.word();
+        if (size == "mix") {
+          spec.sizes.push_back(kSizeMix);
+          continue;
+        }
+        Line value{line.where, std::istringstream(size)};
+        const long bytes = value.integer();
+        if (bytes < 1 || bytes > 16383) line.fail("size outside 1 to 16,383");
+        spec.sizes.push_back(static_cast<int>(bytes));
+      }
+      if (spec.sizes.empty()) line.fail("no size");
+    } else if (key == "classes") {
+      for (double& weight : spec.class_mix) weight = line.real();
+    } else if (key == "outputs") {
+      spec.output_first = static_cast<int>(line.integer());
+      spec.output_last = static_cast<int>(line.integer());
+      if (spec.output_first < 0 || spec.output_last < spec.output_first || spec.output_last > 63)
+        line.fail("bad output range");
+    } else if (key == "pace") {
+      const std::string mode = line.word();
+      if (mode != "wire" && mode != "off") line.fail("pace is wire or off");
+      spec.paced = mode == "wire";
+    } else if (key == "packets") {
+      spec.packets = line.integer();
+    } else if (key == "abort") {
+      spec.abort_rate = line.probability();
+    } else if (key == "short") {
+      spec.short_rate = line.probability();
+    } else if (key == "dram") {
+      const std::string what = line.word();
+      if (what == "write") {
+        spec.dram.write_min = static_cast<int>(line.integer());
+        spec.dram.write_max = static_cast<int>(line.integer());
+      } else if (what == "read") {
+        spec.dram.read_min = static_cast<int>(line.integer());
+        spec.dram.read_max = static_cast<int>(line.integer());
+        if (line.more()) {
+          spec.dram.read_tail = line.probability();
+          spec.dram.read_tail_extra = static_cast<int>(line.integer());
+        }
+      } else if (what == "stall") {
+        const std::string name = line.word();
+        const auto channel = kChannels.find(name);
+        if (channel == kChannels.end()) line.fail("unknown channel " + name);
+        spec.dram.stall[channel->second] = line.probability();
+      } else if (what == "error") {
+        const std::string kind = line.word();
+        if (kind == "write") spec.dram.write_error = line.probability();
+        else if (kind == "read") spec.dram.read_error = line.probability();
+        else line.fail("error is write or read");
+      } else {
+        line.fail("unknown dram setting " + what);
+      }
+      if (spec.dram.write_min < 1 || spec.dram.write_max < spec.dram.write_min || spec.dram.read_min < 1 ||
+          spec.dram.read_max < spec.dram.read_min)
+        line.fail("bad latency range");
+    } else if (key == "pages") {
+      spec.pages = static_cast<int>(line.integer());
+    } else if (key == "base") {
+      spec.dram_base = static_cast<uint64_t>(line.integer());
+      if (spec.dram_base & 0xFFF) line.fail("base not 4 KB aligned");
+    } else if (key == "config") {
+      const std::string name = line.word();
+      const auto entry = kRegisters.find(name);
+      if (entry == kRegisters.end()) line.fail("unknown register " + name);
+      spec.writes.push_back({entry->second, static_cast<uint32_t>(line.integer())});
+    } else if (key == "refuse") {
+      const std::string name = line.word();
+      const auto entry = kRegisters.find(name);
+      RegisterWrite write;
+      if (entry != kRegisters.end()) {
+        write.address = entry->second;
+      } else if (name == "CTRL") {
+        write.address = 0x004;
+      } else {
+        Line value{line.where, std::istringstream(name)};
+        write.address = static_cast<uint32_t>(value.integer());
+      }
+      write.data = static_cast<uint32_t>(line.integer());
+      spec.refused.push_back(write);
+    } else if (key == "reset") {
+      const std::string domain = line.word();
+      if (domain != "apb" && domain != "core") line.fail("reset is apb or core");
+      (domain == "apb" ? spec.apb_reset_at : spec.core_reset_at) = line.integer();
+    } else if (key == "pclk") {
+      const double mhz = line.real();
+      if (mhz < 10.0 || mhz > 1000.0) line.fail("pclk outside 10 to 1,000 MHz");
+      spec.pclk_half = static_cast<uint64_t>(500000.0 / mhz);
+    } else if (key == "slots") {
+      spec.slots = line.integer();
+    } else if (key == "drain") {
+      spec.drain = line.integer();
+    } else if (key == "measure") {
+      spec.warmup = line.integer();
+      spec.window = line.integer();
+    } else if (key == "watchdog") {
+      spec.watchdog = line.integer();
+    } else if (key == "model") {
+      const std::string mode = line.word();
+      if (mode != "on" && mode != "off") line.fail("model is on or off");
+      spec.model = mode == "on";
+    } else if (key == "resetpins") {
+      const std::string mode = line.word();
+      if (mode != "on" && mode != "off") line.fail("resetpins is on or off");
+      spec.reset_pins = mode == "on";
+    } else if (key == "watch") {
+      while (line.more()) {
+        const std::string name = line.word();
+        const auto entry = kReadable.find(name);
+        if (entry == kReadable.end()) line.fail("register " + name + " cannot be watched");
+        spec.watches.push_back(entry->second);
+      }
+    } else if (key == "walkreads") {
+      const std::string mode = line.word();
+      if (mode != "on" && mode != "off") line.fail("walkreads is on or off");
+      spec.walk_reads = mode == "on";
+    } else if (key == "target") {
+      TargetSpec target;
+      target.name = line.word();
+      if (!kTargets.count(target.name)) line.fail("unknown target " + target.name);
+      target.value = line.real();
+      spec.targets.push_back(target);
+    } else {
+      line.fail("unknown keyword " + key);
+    }
+    if (line.more()) line.fail("extra text");
+  }
+
+  if (spec.seed.empty()) throw std::runtime_error(path + ": no seed");
+  if (spec.build.empty()) throw std::runtime_error(path + ": no build");
+  if (spec.build != LPS_ITM_BUILD_NAME)
+    throw std::runtime_error(path + ": case of build " + spec.build + ", testbench of " + LPS_ITM_BUILD_NAME);
+  const int rtt = spec.grant_link + 1 + spec.grant_delay + spec.ingress_link;
+  if (rtt > spec.rtt)
+    throw std::runtime_error(path + ": card RTT " + std::to_string(rtt) + " above R = " + std::to_string(spec.rtt));
+  return spec;
+}
+
+}  // namespace itm_tb
