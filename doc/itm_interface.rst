@@ -350,7 +350,8 @@ and back-to-back packets to one VOQ lose no bytes.
 
 Every early close (at a packet end or by the sweep) takes one token from the
 close-rate bucket. Full closes take none. A token is added every BUCKET.rate
-slots up to BUCKET.depth tokens. After core reset the bucket is empty.
+slots up to BUCKET.depth tokens. After core reset the bucket is empty. A write
+that lowers the depth below the tokens held cuts them to the new depth.
 
 The flush sweep visits VOQ (8 *s* + *ph*) mod *V* in phase *ph* of slot *s*,
 so every VOQ is visited once every 32 slots in the shipped builds. A visited
@@ -644,7 +645,7 @@ Address  Register      Type  Fields (reset value)
 0x004    CTRL          RW    0 enable (0). Set only: a write of 0 while it is 1
                              completes with ``pslverr``
 0x008    STATUS        RO    0 ready, 1 building, 2 locked, 3 withholding,
-                             30:16 free pages
+                             30:16 free pages (0 until the walk is done)
 0x00C    GRANT_DELAY   RW    5:0 *D* (24), 4 to 48
 0x010    FLUSH_TIMEOUT RW    15:0 slots (32), 1 to 65,535
 0x014    BUCKET        RW    7:0 rate in slots per token (4), 15:8 depth (8), each
@@ -677,7 +678,9 @@ with ``pslverr`` and leaves the register unchanged.
 14.2 Counters
 -------------
 
-The counters are read only and are listed in the following table.
+The counters are read only and are listed in the following table. The packet
+counters step when the admission of the packet is decided, which is at most
+four cycles after its start beat is taken.
 
 =======  ===================  ==============================================
 Address  Counter              Counts

@@ -372,7 +372,7 @@ module lps_itm_csr_core
   logic [IRQ_W-1:0] irq_event;
   logic [IRQ_W-1:0] irq_clear;
 
-  assign irq_event = {events_q.lock_lost, events_q.dram_read_err, events_q.dram_write_err};
+  assign irq_event = {events_q.lock_lost, |events_q.null_read_err, events_q.dram_write_err};
   assign irq_clear = (commit && word == WORD_IRQ_STATUS && access.strb[0]) ?
       access.wdata[IRQ_W-1:0] : '0;
 
