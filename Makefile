@@ -1,9 +1,9 @@
 # =============================================================================
-# Makefile : Lipsia-SCH build, lint, elaboration and tests
+# Makefile : Lipsia build, lint, elaboration and tests
 # =============================================================================
 
 BUILD    ?= build
-BUILDS   := iq64 cioq2
+BUILDS   := iq64 cioq2 itm_iq itm_cioq2
 JOBS     ?= $(shell nproc)
 
 VERILATOR      ?= verilator
