@@ -17,7 +17,8 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 # top-level case that each unit's mutants are run against
 UNIT_CASE = {"lps_link_rx": "link_faults_p8", "lps_csr": "class_quanta", "lps_req": "class_quanta",
-             "lps_credit": "light_random_c8"}
+             "lps_credit": "light_random_c8",
+             "lps_itm_pack": "test-unit-itm-pack", "lps_itm_qm": "test-unit-itm-qm"}
 UNITS = ["lps_link_rx", "lps_voq_image", "lps_req", "lps_match", "lps_credit",
          "lps_grant_tx", "lps_align", "lps_csr"]
 
@@ -44,18 +45,18 @@ SKIP = re.compile(r"^\s*(//|assert|a_\w+:|assume|cover|`|import|module|endmodule
 GENERATE = re.compile(r"\bgenvar\b")
 
 
-def unit_of(path):
+def unit_of(path, units=UNITS):
     name = path.stem
-    for unit in sorted(UNITS, key=len, reverse=True):
+    for unit in sorted(units, key=len, reverse=True):
         if name == unit or name.startswith(unit + "_"):
             return unit
     return None
 
 
-def candidates():
+def candidates(units=UNITS):
     rows = []
     for path in sorted((ROOT / "rtl").glob("lps_*.sv")):
-        unit = unit_of(path)
+        unit = unit_of(path, units)
         if unit is None:
             continue
         in_asserts = False
@@ -99,11 +100,13 @@ def main():
     parser.add_argument("--test", default="light_random_p8")
     parser.add_argument("--kind", choices=["control", "data"],
                         help="draw every row of this kind, to refill the rows of one kind")
+    parser.add_argument("--units", help="comma-separated units to draw from, the scheduler units by default")
     args = parser.parse_args()
+    units = args.units.split(",") if args.units else UNITS
 
     existing = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {(line.split("\t")[2], line.split("\t")[6]) for line in existing}
-    rows = [row for row in shuffled(candidates(), args.seed)
+    rows = [row for row in shuffled(candidates(units), args.seed)
             if (row[1], row[4].strip()) not in taken]
     control = [row for row in rows if row[3] == "control"]
     data = [row for row in rows if row[3] == "data"]
@@ -116,7 +119,7 @@ def main():
         for row in pool:
             if len([p for p in picked if p[3] == row[3]]) >= per_kind:
                 break
-            if units_seen.get(row[0], 0) >= max(2, per_kind // len(UNITS) + 1):
+            if units_seen.get(row[0], 0) >= max(2, per_kind // len(units) + 1):
                 continue
             units_seen[row[0]] = units_seen.get(row[0], 0) + 1
             picked.append(row)

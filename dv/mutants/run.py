@@ -43,7 +43,8 @@ DRAWS = [(1, "f63e6de783593566c68d3444cd8022de8e5c9644"),
          (41, "249cc1e540c5db432a637eff2fafcb52a3da9a88"),
          (44, "53f34ebf2c826dd1a18f2363f61058528ebf9342"),
          (45, "91532a95826b0d89ced6fdcd9bdf6e1c3b7a53e6"),
-         (46, "f6ca7d1128cc31d8e68e5d8acadfc6f200801f78")]
+         (46, "f6ca7d1128cc31d8e68e5d8acadfc6f200801f78"),
+         (47, "4a26d5b75d8c53f915cdd6ba5c2df5f032196e74")]
 
 
 def draw_commit(row):
