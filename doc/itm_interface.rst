@@ -660,7 +660,7 @@ Address  Register      Type  Fields (reset value)
 0x034    VOQ_SEL       RW    7:0 VOQ {output, class} (0)
 0x038    VOQ_OCC       RO    18:0 occupancy *A*\ :sub:`v` of the selected VOQ
 0x03C    VOQ_CELLS     RO    18:0 cell claim *C*\ :sub:`v`
-0x040    VOQ_PAGES     RO    14:0 pages held by the VOQ
+0x040    VOQ_PAGES     RO    14:0 pages taken by the VOQ and not returned
 0x050    ADM_CLASS0    RW    18:0 cap in cells (all ones), 27:24 alpha code (4),
                              0 to 8
 0x054    ADM_CLASS1    RW    As ADM_CLASS0
