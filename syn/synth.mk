@@ -34,6 +34,12 @@ SYN_ITM_BUILDS      := itm_iq itm_cioq2
 $(foreach build,$(SYN_ITM_BUILDS),$(eval SYN_SOURCES_$(build) := $(abspath $(shell cat rtl/lps_$(build).f))))
 $(foreach build,$(SYN_ITM_BUILDS),$(eval SYN_TOP_$(build) := lps_$(build)_top))
 
+# The card keeps short queues of whole beats and cells in flops (the packet
+# queue of lps_itm_rx is 8 x 544 bits, the cell registers of the packer 2 x
+# 2,048). Yosys reports them as memories, so the flow's guard against large
+# inferred RAMs is raised for these builds. Every real RAM is a wrapper macro.
+$(foreach build,$(SYN_ITM_BUILDS),$(eval SYN_VARS_$(build) := SYNTH_MEMORY_MAX_BITS=8192))
+
 SYN_DESIGNS         := $(SYN_BUILDS) $(SYN_UNITS) $(SYN_CIOQ2_UNITS) $(SYN_ITM_BUILDS) slice input63
 
 # The flow is run with a clean make environment, because this make's own
@@ -42,7 +48,7 @@ SYN_DESIGNS         := $(SYN_BUILDS) $(SYN_UNITS) $(SYN_CIOQ2_UNITS) $(SYN_ITM_B
 syn_flow = cd $(SYN_DIR)/$(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
            make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/$(1)/config.mk \
            SYN_TOP=$(SYN_TOP_$(1)) SYN_NAME=$(1) SYN_SDC=$(SYN_SDC) \
-           SYN_SOURCES="$(SYN_SOURCES_$(1))" SYN_PARAMS="$(SYN_PARAMS_$(1))"
+           SYN_SOURCES="$(SYN_SOURCES_$(1))" SYN_PARAMS="$(SYN_PARAMS_$(1))" $(SYN_VARS_$(1))
 
 syn_results = $(SYN_DIR)/$(1)/results/asap7/$(1)/base
 
