@@ -44,10 +44,13 @@ module lps_itm_pack
 
   localparam int unsigned ADDR_W = $clog2(V);
   localparam int unsigned POS_W = 9;
+  localparam int unsigned QUEUE_DEPTH = 3;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [FILL_W-1:0] PAYLOAD_END = FILL_W'(PAYLOAD_BYTES);
   localparam logic [FILL_W-1:0] SEG_HDR = FILL_W'(SEG_HDR_BYTES);
   localparam logic [FILL_W-1:0] TIGHT_FILL = FILL_W'(PAYLOAD_BYTES - MIN_FREE);
   localparam logic [POS_W-1:0] PAYLOAD_POS = POS_W'(HDR_BYTES);
+  localparam logic [FILL_W-1:0] BEAT_FILL = FILL_W'(BEAT_BYTES);
 
   if (V != 1 << ADDR_W) begin : g_bad_voq_count
     $error("lps_itm_pack: the VOQ count must be a power of two");
@@ -62,6 +65,8 @@ module lps_itm_pack
   logic [         V-1:0][    SLOT_W-1:0] voq_opened;
   logic [         V-1:0][CELL_SEQ_W-1:0] voq_seq;
 
+  logic                                  sweep_close;
+  logic [    ADDR_W-1:0]                 cand_voq;
   logic                                  state_write;
   logic [    ADDR_W-1:0]                 state_voq;
   logic                                  state_open;
@@ -75,11 +80,17 @@ module lps_itm_pack
       voq_fill   <= '0;
       voq_opened <= '0;
       voq_seq    <= '0;
-    end else if (state_write) begin
-      voq_open[state_voq]   <= state_open;
-      voq_fill[state_voq]   <= state_fill;
-      voq_opened[state_voq] <= state_opened;
-      voq_seq[state_voq]    <= state_seq;
+    end else begin
+      if (state_write) begin
+        voq_open[state_voq]   <= state_open;
+        voq_fill[state_voq]   <= state_fill;
+        voq_opened[state_voq] <= state_opened;
+        voq_seq[state_voq]    <= state_seq;
+      end
+      if (sweep_close) begin
+        voq_open[cand_voq] <= 1'b0;
+        voq_seq[cand_voq]  <= voq_seq[cand_voq] + 1'b1;
+      end
     end
   end
 
@@ -121,20 +132,32 @@ module lps_itm_pack
   logic [     ADDR_W-1:0]             push_voq;
   logic [ CELL_SEQ_W-1:0]             push_seq;
   logic [     FILL_W-1:0]             push_used;
-  logic [            1:0]             queue_count;
-  logic [            1:0]             queue_busy;
-  logic [            1:0][ADDR_W-1:0] queue_voq;
+  logic [    QUEUE_W-1:0]             queue_count;
+  logic [QUEUE_DEPTH-1:0]             queue_busy;
+  logic [QUEUE_DEPTH-1:0][ADDR_W-1:0] queue_voq;
   logic                               queue_pop;
+  logic [    QUEUE_W-1:0]             queue_next;
   logic                               queue_room;
+  logic                               room_next;
+  logic                               op_next;
 
-  // Every operation may close one cell a cycle later, so it needs one entry
-  // free after this cycle's push and pop.
+  logic                               cand_valid;
+  logic                               cand_live;
+  logic                               cand_pop;
+  logic                               token_take;
+  logic                               side_free;
+  logic                               may_close;
+  logic [            1:0]             cand_held;
+
+  // A beat may close a cell two cycles later. The room for it is decided a
+  // cycle ahead, counting every beat of this cycle that can close a cell and
+  // no pop in the next cycle, so pack_ready leaves a flop. The third entry
+  // keeps a steady stream of closes from stalling while close_ready is high.
   assign queue_pop  = close_valid && close_ready;
-  assign queue_room = 3'(queue_count) + 3'(push_valid) - 3'(queue_pop) <= 3'd1;
+  assign queue_next = queue_count + QUEUE_W'(push_valid) - QUEUE_W'(queue_pop);
+  assign room_next  = 32'(queue_next) + 32'(op_next) < QUEUE_DEPTH;
 
-  // A start beat waits out the cycle in which a cell register is written
-  // back, because the RAM port and the register it may load are both busy.
-  assign pack_ready = running && queue_room && !(wb_valid && pack_valid && pack_beat.sop);
+  assign pack_ready = queue_room;
 
   // ===========================================================================
   // Beat plan
@@ -175,6 +198,9 @@ module lps_itm_pack
   logic                               end_close;
   logic                               open_after;
   logic             [ CELL_SEQ_W-1:0] seq_after;
+  logic             [ CELL_SEQ_W-1:0] seq_step;
+  logic             [PKT_CELLS_W-1:0] unopened;
+  logic             [PKT_CELLS_W-1:0] unopened_spill;
   logic             [     SLOT_W-1:0] opened_after;
   lps_itm_seg_hdr_t                   first_seg;
   lps_itm_seg_hdr_t                   next_seg;
@@ -233,19 +259,29 @@ module lps_itm_pack
   assign first_seg_len = spill ? seg_len + room : seg_len + bytes;
   assign opens_after = opens_in + PKT_CELLS_W'(new_cell) + PKT_CELLS_W'(spill);
 
+  // Sums that do not depend on the fill are formed beside the plan, and the
+  // spill and close only select among them, to keep the plan shallow.
+  assign seq_step = seq_in + 1'b1;
+  assign may_close = pack_beat.eop ||
+                     (sop ? seg_off > PAYLOAD_END - SEG_HDR - BEAT_FILL : cur_fill > PAYLOAD_END - BEAT_FILL);
+  assign unopened = cells - opens_in - PKT_CELLS_W'(new_cell);
+  assign unopened_spill = unopened - 1'b1;
+
   // End of packet close. A cell of the VOQ that is being queued, waits in the
   // close queue or was handed over in the last cycle is not yet counted in
   // voq_held, so it is checked here.
-  assign close_pending = (push_valid && push_voq == voq) ||
-                         (queue_busy[0] && queue_voq[0] == voq) ||
-                         (queue_busy[1] && queue_voq[1] == voq) ||
-                         (closed_last && closed_last_voq == voq);
+  always_comb begin
+    close_pending = (push_valid && push_voq == voq) || (closed_last && closed_last_voq == voq);
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      if (queue_busy[i] && queue_voq[i] == voq) close_pending = 1'b1;
+    end
+  end
   assign tight = !spill && reach > {1'b0, TIGHT_FILL};
   assign early         = pack_beat.eop && !spill && !tight && !voq_held[voq] && !close_pending &&
                          token_ready;
   assign end_close = pack_beat.eop && (tight || early);
   assign open_after = spill || !end_close;
-  assign seq_after = seq_in + CELL_SEQ_W'(spill) + CELL_SEQ_W'(end_close);
+  assign seq_after = spill || end_close ? seq_step : seq_in;
   assign opened_after = new_cell || spill ? slot : opened_in;
 
   // segment headers
@@ -266,14 +302,6 @@ module lps_itm_pack
   // ===========================================================================
   // Sweep and bucket
   // ===========================================================================
-
-  logic              cand_valid;
-  logic [ADDR_W-1:0] cand_voq;
-  logic              cand_live;
-  logic              cand_pop;
-  logic              token_take;
-  logic              sweep_close;
-  logic [       1:0] cand_held;
 
   lps_itm_pack_sweep #(
       .V(V)
@@ -300,11 +328,14 @@ module lps_itm_pack
   assign cand_held[0] = reg_valid[0] && reg_voq[0] == cand_voq;
   assign cand_held[1] = reg_valid[1] && reg_voq[1] == cand_voq;
 
-  // A sweep close takes a cycle without a beat. A cell not held in a register
-  // is read from the RAM, which the write-back cycle keeps busy.
-  assign sweep_close = cand_valid && cand_live && !take && queue_room &&
+  // A sweep close runs beside a body beat that can neither close nor spill,
+  // so that it is not starved at full beat rate. A cell not held in a
+  // register is read from the RAM, which the write-back cycle keeps busy.
+  assign side_free = !take || (!sop && !may_close);
+  assign sweep_close = cand_valid && cand_live && side_free && queue_room &&
                        token_ready && !(pkt_active && cur_voq == cand_voq) &&
                        (cand_held != '0 || !wb_valid);
+  assign op_next = (take && may_close) || sweep_close;
 
   assign cand_pop = cand_valid && (!cand_live || sweep_close);
   assign token_take = (take && early) || sweep_close;
@@ -363,26 +394,11 @@ module lps_itm_pack
       op_load_zero = new_cell;
       ram_read     = op_load_ram;
       state_write  = 1'b1;
-    end else if (sweep_close) begin
-      op_valid          = 1'b1;
-      op_reg            = cand_held[1];
-      op_load_ram       = cand_held == '0;
-      op_first_lo       = PAYLOAD_POS;
-      op_first_hi       = PAYLOAD_POS;
-      op_seg_valid      = 1'b0;
-      op_next_seg_valid = 1'b0;
-      op_close          = 1'b1;
-      op_close_voq      = cand_voq;
-      op_close_seq      = voq_seq[cand_voq];
-      op_close_used     = voq_fill[cand_voq];
-      ram_read          = op_load_ram;
-      ram_read_voq      = cand_voq;
-      state_write       = 1'b1;
-      state_voq         = cand_voq;
-      state_open        = 1'b0;
-      state_fill        = voq_fill[cand_voq];
-      state_opened      = voq_opened[cand_voq];
-      state_seq         = voq_seq[cand_voq] + 1'b1;
+    end
+
+    if (sweep_close) begin
+      ram_read     = cand_held == '0;
+      ram_read_voq = cand_voq;
     end
   end
 
@@ -393,6 +409,7 @@ module lps_itm_pack
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       running         <= 1'b0;
+      queue_room      <= 1'b0;
       pkt_active      <= 1'b0;
       cur_voq         <= '0;
       cur_reg         <= 1'b0;
@@ -415,6 +432,7 @@ module lps_itm_pack
       wb_voq          <= '0;
     end else begin
       running         <= 1'b1;
+      queue_room      <= running && room_next;
       closed_last     <= cell_closed;
       closed_last_voq <= ADDR_W'(pack_evt.close_voq);
       wb_valid        <= take && sop && !hit_cur && reg_valid[cur_reg];
@@ -437,7 +455,8 @@ module lps_itm_pack
         cur_opened        <= opened_after;
         reg_valid[target] <= open_after;
         reg_voq[target]   <= voq;
-      end else if (sweep_close) begin
+      end
+      if (sweep_close) begin
         if (cand_held[0]) reg_valid[0] <= 1'b0;
         if (cand_held[1]) reg_valid[1] <= 1'b0;
       end
@@ -473,6 +492,12 @@ module lps_itm_pack
       .op_close_voq     (op_close_voq),
       .op_close_seq     (op_close_seq),
       .op_close_used    (op_close_used),
+      .side_valid       (sweep_close),
+      .side_reg         (cand_held[1]),
+      .side_load_ram    (cand_held == '0),
+      .side_voq         (cand_voq),
+      .side_seq         (voq_seq[cand_voq]),
+      .side_used        (voq_fill[cand_voq]),
       .ram_read         (ram_read),
       .ram_read_voq     (ram_read_voq),
       .wb_valid         (wb_valid),
@@ -486,7 +511,8 @@ module lps_itm_pack
   );
 
   lps_itm_pack_close #(
-      .V(V)
+      .V    (V),
+      .DEPTH(QUEUE_DEPTH)
   ) u_close (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -516,7 +542,7 @@ module lps_itm_pack
   assign pack_evt.open_voq    = VOQ_W'(voq);
   assign pack_evt.end_valid   = take && pack_beat.eop;
   assign pack_evt.end_voq     = VOQ_W'(voq);
-  assign pack_evt.end_cells   = cells - opens_after;
+  assign pack_evt.end_cells   = spill ? unopened_spill : unopened;
   assign pack_evt.end_pages   = pages;
   assign pack_evt.close_valid = cell_closed;
 
@@ -561,11 +587,23 @@ module lps_itm_pack
   a_close_has_fill :
   assert property (op_valid && op_close |-> op_close_used != '0);
 
+  a_close_foreseen :
+  assert property (take && op_close |-> may_close);
+
+  a_sweep_has_fill :
+  assert property (sweep_close |-> voq_fill[cand_voq] != '0);
+
+  a_sweep_beside_beat :
+  assert property (sweep_close && take |-> !sop && !op_close && cand_held[target] == 1'b0);
+
   a_sweep_not_in_packet :
   assert property (sweep_close |-> !(pkt_active && cur_voq == cand_voq));
 
   a_ram_free_for_read :
   assert property (ram_read |-> !wb_valid);
+
+  a_starts_apart :
+  assert property (take && sop |=> !(pack_valid && pack_beat.sop));
 
   a_pack_ready_low_in_reset :
   assert property (!running |-> !pack_ready);

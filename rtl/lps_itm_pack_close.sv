@@ -8,8 +8,10 @@ module lps_itm_pack_close
   import lps_pkg::VOQ_W;
   import lps_itm_pkg::*;
 #(
-    parameter  int unsigned V      = 256,
-    localparam int unsigned ADDR_W = $clog2(V)
+    parameter  int unsigned V       = 256,
+    parameter  int unsigned DEPTH   = 3,
+    localparam int unsigned ADDR_W  = $clog2(V),
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -25,11 +27,11 @@ module lps_itm_pack_close
     input  logic              close_ready,
     output logic [CELL_W-1:0] close_cell,
 
-    output logic                         closed,
-    output logic [VOQ_W-1:0]             closed_voq,
-    output logic [      1:0]             count,
-    output logic [      1:0]             busy,
-    output logic [      1:0][ADDR_W-1:0] busy_voq
+    output logic                           closed,
+    output logic [  VOQ_W-1:0]             closed_voq,
+    output logic [COUNT_W-1:0]             count,
+    output logic [  DEPTH-1:0]             busy,
+    output logic [  DEPTH-1:0][ADDR_W-1:0] busy_voq
 );
 
   // ===========================================================================
@@ -43,27 +45,29 @@ module lps_itm_pack_close
     logic [FILL_W-1:0]     used;
   } entry_t;
 
-  entry_t entries  [2];
-  entry_t arriving;
-  logic   pop;
+  entry_t               entries  [DEPTH];
+  entry_t               arriving;
+  logic                 pop;
+  logic   [COUNT_W-1:0] land;
 
   assign arriving = '{payload: push_payload, voq: push_voq, seq: push_seq, used: push_used};
   assign pop = close_valid && close_ready;
+  assign land = count - COUNT_W'(pop);
 
-  // Entry 0 is the output. A push lands in entry 0 when it is empty or
-  // leaving, and in entry 1 otherwise.
+  // Entry 0 is the output and the queue shifts down on a pop, so that the
+  // cell to dram leaves a flop.
   always_ff @(posedge clk) begin
-    if (pop && count == 2'd2) entries[0] <= entries[1];
-    else if (push_valid && (count == 2'd0 || (count == 2'd1 && pop))) entries[0] <= arriving;
-
-    if (push_valid && ((count == 2'd1 && !pop) || (count == 2'd2 && pop))) entries[1] <= arriving;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push_valid && land == COUNT_W'(i)) entries[i] <= arriving;
+      else if (pop && i + 1 < DEPTH) entries[i] <= entries[(i+1)%DEPTH];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       count <= '0;
     end else begin
-      count <= count + 2'(push_valid) - 2'(pop);
+      count <= count + COUNT_W'(push_valid) - COUNT_W'(pop);
     end
   end
 
@@ -91,8 +95,12 @@ module lps_itm_pack_close
   assign close_cell  = {entries[0].payload, sealed};
   assign closed      = pop;
   assign closed_voq  = voq;
-  assign busy        = {count == 2'd2, count != '0};
-  assign busy_voq    = {entries[1].voq, entries[0].voq};
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      busy[i]     = count > COUNT_W'(i);
+      busy_voq[i] = entries[i].voq;
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -105,10 +113,10 @@ module lps_itm_pack_close
   endclocking
 
   a_no_overflow :
-  assert property (push_valid |-> count != 2'd2 || pop);
+  assert property (push_valid |-> count != COUNT_W'(DEPTH) || pop);
 
   a_count_in_range :
-  assert property (count <= 2'd2);
+  assert property (32'(count) <= DEPTH);
 
   a_close_stable :
   assert property (close_valid && !close_ready |=> close_valid && $stable(close_cell));

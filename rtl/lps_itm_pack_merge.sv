@@ -33,6 +33,13 @@ module lps_itm_pack_merge
     input logic             [CELL_SEQ_W-1:0] op_close_seq,
     input logic             [    FILL_W-1:0] op_close_used,
 
+    input logic                  side_valid,
+    input logic                  side_reg,
+    input logic                  side_load_ram,
+    input logic [    ADDR_W-1:0] side_voq,
+    input logic [CELL_SEQ_W-1:0] side_seq,
+    input logic [    FILL_W-1:0] side_used,
+
     input logic              ram_read,
     input logic [ADDR_W-1:0] ram_read_voq,
     input logic              wb_valid,
@@ -144,6 +151,35 @@ module lps_itm_pack_merge
   end
 
   // ===========================================================================
+  // Sweep close register
+  // ===========================================================================
+
+  logic                  side_live;
+  logic                  side_from_ram;
+  logic                  side_cell_reg;
+  logic [    ADDR_W-1:0] side_close_voq;
+  logic [CELL_SEQ_W-1:0] side_close_seq;
+  logic [    FILL_W-1:0] side_close_used;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_live <= 1'b0;
+    end else begin
+      side_live <= side_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (side_valid) begin
+      side_from_ram   <= side_load_ram;
+      side_cell_reg   <= side_reg;
+      side_close_voq  <= side_voq;
+      side_close_seq  <= side_seq;
+      side_close_used <= side_used;
+    end
+  end
+
+  // ===========================================================================
   // Open cell RAM
   // ===========================================================================
 
@@ -218,11 +254,20 @@ module lps_itm_pack_merge
   // Closed cell
   // ===========================================================================
 
-  assign push_valid   = op_live && op.close;
-  assign push_payload = first_cell[CELL_W-1:HDR_W];
-  assign push_voq     = op.close_voq;
-  assign push_seq     = op.close_seq;
-  assign push_used    = op.close_used;
+  // A swept cell leaves as stored, its unused bytes are zero already.
+  always_comb begin
+    push_valid   = (op_live && op.close) || side_live;
+    push_payload = first_cell[CELL_W-1:HDR_W];
+    push_voq     = op.close_voq;
+    push_seq     = op.close_seq;
+    push_used    = op.close_used;
+    if (side_live) begin
+      push_payload = side_from_ram ? ram_rdata[CELL_W-1:HDR_W] : cell_regs[side_cell_reg][CELL_W-1:HDR_W];
+      push_voq = side_close_voq;
+      push_seq = side_close_seq;
+      push_used = side_close_used;
+    end
+  end
 
   // ===========================================================================
   // Assertions
@@ -233,6 +278,15 @@ module lps_itm_pack_merge
 
   default clocking cb @(posedge clk);
   endclocking
+
+  a_one_push :
+  assert property (!(side_live && op_live && op.close));
+
+  a_side_not_merged :
+  assert property (side_live && op_live && op.write |-> side_from_ram || op.cell_reg != side_cell_reg);
+
+  a_side_ram_free :
+  assert property (side_live && side_from_ram |-> !(op_live && op.load_ram));
 
   a_ram_one_access :
   assert property (!(ram_read && wb_valid));
@@ -248,7 +302,7 @@ module lps_itm_pack_merge
                    32'(op.seg_pos) >= HDR_BYTES && 32'(op.seg_pos) + SEG_HDR_BYTES < CELL_BYTES);
 
   a_close_not_empty :
-  assert property (push_valid |-> op.close_used != '0 && 32'(op.close_used) <= PAYLOAD_BYTES);
+  assert property (push_valid |-> push_used != '0 && 32'(push_used) <= PAYLOAD_BYTES);
 `endif
 
 endmodule

@@ -42,6 +42,8 @@ module lps_itm_rx
   localparam int unsigned DEPTH = 8;
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
+  localparam int unsigned QUEUE_DEPTH = DEPTH - 1;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam logic [BYTES_W-1:0] FULL_BEAT = BYTES_W'(BEAT_BYTES);
 
   typedef enum logic [1:0] {
@@ -74,6 +76,7 @@ module lps_itm_rx
   logic                      not_ready;
   logic                      keep_start;
   logic                      push;
+  logic                      pop;
   logic      [  COUNT_W-1:0] beat_count;
 
   logic      [    VOQ_W-1:0] pkt_voq;
@@ -82,9 +85,11 @@ module lps_itm_rx
   logic                      overrun;
 
   // A start beat is held off for two cycles after the one before it, and only
-  // while no packet is open, so that body beats are never stalled by it.
+  // while no packet is open, so that body beats are never stalled by it. A
+  // full queue takes a beat in the cycle its head leaves, so the input loses
+  // no cycle when the packer resumes.
   assign pkt_ready = running && !(in_state == IN_IDLE && start_age != 2'd2) &&
-                     (in_state == IN_DROP || beat_count < COUNT_W'(DEPTH));
+                     (in_state == IN_DROP || beat_count < COUNT_W'(DEPTH) || pop);
 
   assign take = pkt_valid && pkt_ready;
   assign start = take && in_state == IN_IDLE && pkt_beat.sop;
@@ -173,11 +178,16 @@ module lps_itm_rx
   // Beat queue
   // ===========================================================================
 
-  pack_beat_t               beat_queue[DEPTH];
+  pack_beat_t               beat_queue  [QUEUE_DEPTH];
   pack_beat_t               arriving;
-  logic       [INDEX_W-1:0] beat_head;
-  logic       [INDEX_W-1:0] beat_tail;
-  logic                     pop;
+  pack_beat_t               head_beat;
+  logic                     head_valid;
+  logic                     load_head;
+  logic                     queue_push;
+  logic                     queue_pop;
+  logic       [COUNT_W-1:0] queue_count;
+  logic       [QUEUE_W-1:0] beat_head;
+  logic       [QUEUE_W-1:0] beat_tail;
 
   always_comb begin
     arriving         = '0;
@@ -190,19 +200,30 @@ module lps_itm_rx
     arriving.length  = keep_start ? pkt_beat.meta.length : pkt_length;
   end
 
+  // The head of the queue sits in its own register, so that the beat to the
+  // packer leaves a flop. The queue behind it is bypassed when empty.
   always_ff @(posedge clk) begin
-    if (push) beat_queue[beat_tail] <= arriving;
+    if (queue_push) beat_queue[beat_tail] <= arriving;
+    if (load_head) head_beat <= queue_count != '0 ? beat_queue[beat_head] : arriving;
   end
+
+  assign load_head  = !head_valid || pop;
+  assign queue_pop  = load_head && queue_count != '0;
+  assign queue_push = push && !(load_head && queue_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_head  <= '0;
-      beat_tail  <= '0;
-      beat_count <= '0;
+      beat_head   <= '0;
+      beat_tail   <= '0;
+      queue_count <= '0;
+      beat_count  <= '0;
+      head_valid  <= 1'b0;
     end else begin
-      beat_head  <= beat_head + INDEX_W'(pop);
-      beat_tail  <= beat_tail + INDEX_W'(push);
-      beat_count <= beat_count + COUNT_W'(push) - COUNT_W'(pop);
+      if (queue_pop) beat_head <= beat_head == QUEUE_W'(QUEUE_DEPTH - 1) ? '0 : beat_head + 1'b1;
+      if (queue_push) beat_tail <= beat_tail == QUEUE_W'(QUEUE_DEPTH - 1) ? '0 : beat_tail + 1'b1;
+      queue_count <= queue_count + COUNT_W'(queue_push) - COUNT_W'(queue_pop);
+      beat_count  <= beat_count + COUNT_W'(push) - COUNT_W'(pop);
+      if (load_head) head_valid <= queue_count != '0 || push;
     end
   end
 
@@ -210,34 +231,55 @@ module lps_itm_rx
   // Admission requests
   // ===========================================================================
 
-  meta_entry_t               meta_queue     [DEPTH];
-  meta_entry_t               meta_head;
-  logic        [INDEX_W-1:0] meta_rd;
-  logic        [INDEX_W-1:0] meta_wr;
-  logic        [COUNT_W-1:0] meta_count;
-  logic                      ask;
-  logic                      pkt_open;
-  logic                      end_taken;
-  logic                      decision_held;
-  logic                      decision_admit;
-  logic                      decision_ready;
-  logic                      decision_now;
-  logic                      consume;
+  meta_entry_t                   meta_queue     [DEPTH];
+  meta_entry_t                   meta_head;
+  logic        [    INDEX_W-1:0] meta_rd;
+  logic        [    INDEX_W-1:0] meta_wr;
+  logic        [    COUNT_W-1:0] meta_count;
+  logic                          meta_pop;
+
+  logic                          req_valid;
+  logic        [      VOQ_W-1:0] req_voq;
+  logic        [PKT_CELLS_W-1:0] req_cells;
+  logic        [PKT_PAGES_W-1:0] req_pages;
+  logic        [PKT_CELLS_W-1:0] head_cells;
+  logic                          ask;
+  logic                          asked;
+
+  logic                          pkt_open;
+  logic                          end_taken;
+  logic                          decision_held;
+  logic                          decision_admit;
+  logic                          decision_ready;
+  logic                          decision_now;
+  logic        [PKT_CELLS_W-1:0] decision_cells;
+  logic        [PKT_PAGES_W-1:0] decision_pages;
+  logic                          consume;
 
   assign meta_head = meta_queue[meta_rd];
+  assign head_cells = lps_itm_pkt_cells(meta_head.length);
+  assign meta_pop = meta_count != '0 && (!req_valid || ask);
 
   // The packer reports the end of a packet in the cycle it takes the end
-  // beat, so a request issued from that cycle on sees the returned claim.
+  // beat, and qm applies that event before the request of the same cycle.
+  // The next request therefore goes out with the end beat, so the next start
+  // beat can follow it directly.
   assign end_taken = pack_valid && pack_ready && pack_beat.eop;
 
   assign decision_ready = decision_held || adm_rsp.valid;
   assign decision_now = decision_held ? decision_admit : adm_rsp.admit;
 
-  // One request is in flight at a time, none goes out while an admitted
-  // packet has not ended, and at most one answer waits for its start beat.
-  assign ask = meta_count != '0 && !adm_req.valid &&
-               (!(pkt_open || (adm_rsp.valid && adm_rsp.admit)) || end_taken) &&
-               !(decision_ready && !consume);
+  // No request goes out in the answer cycle of the one before, because qm
+  // does not count an admission in the cycle it answers it.
+  assign ask = req_valid && !asked && (!pkt_open || end_taken) && (!decision_held || consume);
+
+  always_comb begin
+    adm_req       = '0;
+    adm_req.valid = ask;
+    adm_req.voq   = req_voq;
+    adm_req.cells = req_cells;
+    adm_req.pages = req_pages;
+  end
 
   always_ff @(posedge clk) begin
     if (keep_start) meta_queue[meta_wr] <= '{voq: arriving.voq, length: pkt_beat.meta.length};
@@ -248,20 +290,32 @@ module lps_itm_rx
       meta_rd        <= '0;
       meta_wr        <= '0;
       meta_count     <= '0;
-      adm_req        <= '0;
+      req_valid      <= 1'b0;
+      req_voq        <= '0;
+      req_cells      <= '0;
+      req_pages      <= '0;
+      asked          <= 1'b0;
       pkt_open       <= 1'b0;
       decision_held  <= 1'b0;
       decision_admit <= 1'b0;
+      decision_cells <= '0;
+      decision_pages <= '0;
     end else begin
-      meta_rd       <= meta_rd + INDEX_W'(ask);
-      meta_wr       <= meta_wr + INDEX_W'(keep_start);
-      meta_count    <= meta_count + COUNT_W'(keep_start) - COUNT_W'(ask);
+      meta_rd    <= meta_rd + INDEX_W'(meta_pop);
+      meta_wr    <= meta_wr + INDEX_W'(keep_start);
+      meta_count <= meta_count + COUNT_W'(keep_start) - COUNT_W'(meta_pop);
 
-      adm_req.valid <= ask;
+      if (!req_valid || ask) req_valid <= meta_count != '0;
+      if (meta_pop) begin
+        req_voq   <= meta_head.voq;
+        req_cells <= head_cells;
+        req_pages <= lps_itm_pkt_pages(head_cells);
+      end
+
+      asked <= ask;
       if (ask) begin
-        adm_req.voq   <= meta_head.voq;
-        adm_req.cells <= lps_itm_pkt_cells(meta_head.length);
-        adm_req.pages <= lps_itm_pkt_pages(lps_itm_pkt_cells(meta_head.length));
+        decision_cells <= req_cells;
+        decision_pages <= req_pages;
       end
 
       pkt_open <= (pkt_open || (adm_rsp.valid && adm_rsp.admit)) && !end_taken;
@@ -280,20 +334,21 @@ module lps_itm_rx
   // ===========================================================================
 
   out_state_e out_state;
-  pack_beat_t head_beat;
-  logic       head_valid;
   logic       head_start;
+  logic       start_sent;
 
-  assign head_beat = beat_queue[beat_head];
-  assign head_valid = beat_count != '0;
-  assign head_start = head_valid && out_state == OUT_IDLE && head_beat.sop && decision_ready;
+
+  // A start beat never follows a start beat directly, because the packer
+  // writes the cell register of the previous VOQ back in that cycle.
+  assign head_start = head_valid && out_state == OUT_IDLE && head_beat.sop && decision_ready &&
+                      !start_sent;
 
   assign consume = head_start && (!decision_now || pack_ready);
 
   always_comb begin
     pack_beat       = head_beat;
-    pack_beat.cells = adm_req.cells;
-    pack_beat.pages = adm_req.pages;
+    pack_beat.cells = decision_cells;
+    pack_beat.pages = decision_pages;
   end
 
   assign pack_valid = head_valid && (out_state == OUT_FORWARD || (head_start && decision_now));
@@ -301,7 +356,7 @@ module lps_itm_rx
   always_comb begin
     pop = 1'b0;
     unique case (out_state)
-      OUT_IDLE:    pop = head_start && (!decision_now || pack_ready);
+      OUT_IDLE:    pop = consume;
       OUT_FORWARD: pop = head_valid && pack_ready;
       OUT_DISCARD: pop = head_valid;
       default:     pop = 1'b0;
@@ -310,10 +365,14 @@ module lps_itm_rx
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_state <= OUT_IDLE;
-    end else if (pop) begin
-      if (head_beat.eop) out_state <= OUT_IDLE;
-      else if (out_state == OUT_IDLE) out_state <= decision_now ? OUT_FORWARD : OUT_DISCARD;
+      out_state  <= OUT_IDLE;
+      start_sent <= 1'b0;
+    end else begin
+      start_sent <= pack_valid && pack_ready && pack_beat.sop;
+      if (pop) begin
+        if (head_beat.eop) out_state <= OUT_IDLE;
+        else if (out_state == OUT_IDLE) out_state <= decision_now ? OUT_FORWARD : OUT_DISCARD;
+      end
     end
   end
 
@@ -333,10 +392,13 @@ module lps_itm_rx
   assert property (start |=> !start ##1 !start);
 
   a_queue_no_overflow :
-  assert property (push |-> beat_count < COUNT_W'(DEPTH));
+  assert property (queue_push |-> queue_count < COUNT_W'(QUEUE_DEPTH) || queue_pop);
+
+  a_count_matches :
+  assert property (beat_count == queue_count + COUNT_W'(head_valid));
 
   a_meta_no_overflow :
-  assert property (keep_start |-> meta_count < COUNT_W'(DEPTH));
+  assert property (keep_start |-> meta_count < COUNT_W'(DEPTH) || meta_pop);
 
   a_pack_stable :
   assert property (pack_valid && !pack_ready |=> pack_valid && $stable(pack_beat));
@@ -348,7 +410,13 @@ module lps_itm_rx
   assert property (adm_rsp.valid |-> $past(adm_req.valid));
 
   a_one_packet_open :
-  assert property (adm_req.valid |-> !pkt_open);
+  assert property (adm_req.valid |-> !pkt_open || end_taken);
+
+  a_no_request_in_answer :
+  assert property (adm_rsp.valid |-> !adm_req.valid);
+
+  a_starts_apart :
+  assert property (pack_valid && pack_ready && pack_beat.sop |=> !(pack_valid && pack_beat.sop));
 
   a_bytes_in_range :
   assert property (pack_valid |-> 32'(pack_beat.bytes) <= BEAT_BYTES);
