@@ -367,8 +367,14 @@ therefore closes within the timeout plus 32 slots, plus the wait for tokens.
 
 At close the cell takes its VOQ's next cell sequence number, its header is
 written and sealed, and it goes to the write buffer. Its DRAM location is the
-next cell of its VOQ's list (section 6.1). A full write buffer holds the cell
-in the packer and ``pkt_ready`` low.
+next cell of its VOQ's list (section 6.1). The write buffer holds
+``wbuf_cells`` cells, each from its close until its last W beat is sent. A
+full write buffer holds the cell in the packer and ``pkt_ready`` low.
+
+Cells leave the card at the rate of their arrival records, at most two per
+slot, because a write response waits for room in the record queue. Packets
+that need more than two cells per slot for long therefore fill the write
+buffer and are held back, whatever the DRAM bandwidth.
 
 6. Queues and Pages
 ===================
