@@ -391,6 +391,11 @@ and head (its next cell to depart). A page is returned to the free list when
 its last cell departs. The fetch pointer runs ahead of the head pointer, so a
 page is never freed while a fetch can still read it.
 
+Each VOQ can keep one partly used tail page while it holds no cell, and every
+admitted packet reserves at least one page. DRAM_PAGES must therefore be at
+least *V* + ADM_RESERVE + 3, or an idle card can hold every page as a tail
+page and drop every packet.
+
 The free list is built by a walk over every page when the card is enabled,
 one page per cycle, and packets are dropped as not ready until it is done
 (STATUS.ready).
