@@ -24,6 +24,10 @@ constexpr uint64_t kKeepSlots  = 64;   // predictions kept for late observations
 constexpr uint64_t kFlushSlack = 64;   // slots for packets in progress and writes
 constexpr size_t   kErrorsKept  = 10000;
 constexpr uint64_t kRowsKept    = 64;   // delay line rows
+constexpr uint64_t kDecideCycles = 4;   // start beat to admission decision
+constexpr uint64_t kSettleCycles = 64;  // slot path margin before a register read is judged
+constexpr int      kTokenMargin  = 2;   // tokens that make an end-beat close required
+constexpr uint64_t kRoomSlots    = 16;  // slots a closed cell may wait with room to write it
 
 int ceil_div(int value, int divisor) { return (value + divisor - 1) / divisor; }
 
@@ -71,6 +75,7 @@ Settings iq_settings() {
   settings.pages = 16384;
   settings.head_cells = 128;
   settings.record_depth = 128;
+  settings.write_cells = 64;
   settings.dram_pages = 16384;
   return settings;
 }
@@ -190,6 +195,7 @@ struct CardModel::Impl {
     std::shared_ptr<Cell> bytes;
     CellHeader header;
     int voq = -1;                               // from the header, -1 when out of range
+    uint64_t close_earliest = 0;                // earliest close of the cell it held
   };
 
   struct ReadRec {
@@ -212,6 +218,25 @@ struct CardModel::Impl {
   struct Event { uint64_t earliest; uint64_t latest; };
 
   struct RegisterRead { uint64_t first; uint64_t last; uint32_t address; uint32_t value; };
+
+  // signed change of a per-VOQ count within a window of cycles
+  struct Delta { uint64_t earliest; uint64_t latest; int amount; };
+
+  // BUCKET as written, taking effect in slots first to last
+  struct BucketSetting { uint64_t first; uint64_t last; int rate; int depth; };
+
+  struct RegisterWrite { uint64_t first; uint64_t last; uint32_t data; };
+
+  struct EarlyClose { uint64_t earliest; uint64_t written; };
+
+  // end beat that left its cell open in the model, and what followed
+  struct EndBeat {
+    int voq;
+    long index;
+    uint64_t end_cycle;
+    bool continued;                             // next packet packed into the cell
+    int write = -1;                             // write of the cell when closed early
+  };
 
   enum CloseKind : int { CLOSE_FULL, CLOSE_EARLY };
 
@@ -279,6 +304,7 @@ struct CardModel::Impl {
   std::vector<WriteRec> writes;
   size_t write_next = 0;                        // next write to process
   std::deque<std::pair<uint64_t, bool>> responses;
+  std::vector<uint64_t> response_cycles;
   size_t responded = 0;                         // writes responded
   std::deque<std::pair<uint64_t, uint64_t>> issues;
   std::deque<std::pair<uint64_t, ReadRec>> landings;   // bytes in a shared cell
@@ -286,7 +312,8 @@ struct CardModel::Impl {
   size_t read_landed_next = 0;
   std::map<uint64_t, std::pair<bool, uint64_t>> ingress_seen;
   std::map<std::pair<uint64_t, int>, std::pair<bool, Cell>> cells_seen;
-  std::vector<RegisterRead> register_reads;
+  std::deque<RegisterRead> register_reads;
+  std::vector<RegisterRead> final_reads;
   std::map<uint64_t, int> image;                // DRAM address to last write
 
   uint64_t next_cycle = 0;
@@ -320,8 +347,18 @@ struct CardModel::Impl {
   std::vector<Event> take_events;
   int unmatched_writes = 0;
   std::vector<EarlyCheck> early_checks;
-  std::deque<uint64_t> early_slots;             // earliest close slot of recent early closes
+  std::deque<std::pair<uint64_t, uint64_t>> early_slots;   // earliest close and write slots
   long early_total = 0;
+  std::vector<BucketSetting> bucket;
+  std::vector<EarlyClose> early_closes;
+  std::vector<EndBeat> end_beats;
+
+  // register writes and per-VOQ count changes for the reads
+  std::vector<RegisterWrite> irq_clears;
+  std::vector<RegisterWrite> voq_selects;
+  std::vector<std::vector<Delta>> claim_delta;
+  std::vector<std::vector<Delta>> occupancy_delta;
+  std::vector<std::vector<Delta>> page_delta;
 
   // counters and their event windows
   uint32_t count[CNT_COUNT] = {};
@@ -333,6 +370,10 @@ struct CardModel::Impl {
     pack_voq.resize(kVoqSpace);
     page_owner.assign(std::max(s.dram_pages, s.pages) + 1, -1);
     page_free_cycle.assign(page_owner.size(), 0);
+    bucket.push_back({0, 0, s.bucket_rate, s.bucket_depth});
+    claim_delta.resize(kVoqSpace);
+    occupancy_delta.resize(kVoqSpace);
+    page_delta.resize(kVoqSpace);
   }
 
   // ---------------------------------------------------------------------------
@@ -360,6 +401,12 @@ struct CardModel::Impl {
       ++count[counter];
       count_events[counter].push_back({earliest, latest + kCountSlack});
     }
+  }
+
+  // an event whose cycle the specification fixes, with no slack added
+  void bump_at(Counter counter, uint64_t earliest, uint64_t latest) {
+    ++count[counter];
+    count_events[counter].push_back({earliest, latest});
   }
 
   void raise(int bit, uint64_t cycle) {
@@ -533,6 +580,9 @@ struct CardModel::Impl {
     }
 
     // release, also for a discarded cell
+    uint64_t leave = (slot + 2) * kPhases + kCountSlack;
+    claim_delta[voq].push_back({cycle, leave, -1});
+    occupancy_delta[voq].push_back({cycle, leave, -1});
     --state.occupancy;
     --state.fetched;
     state.expect_seq = (state.expect_seq + 1) & kSeqMask;
@@ -541,6 +591,7 @@ struct CardModel::Impl {
     uint64_t offset = address - s.dram_base;
     if ((offset / kCellBytes) % kPageCells == kPageCells - 1) {
       uint64_t page = offset / kPageBytes;
+      page_delta[voq].push_back({cycle, leave, -1});
       if (page < page_owner.size()) {
         if (page_owner[page] >= 0) --slot_voq[page_owner[page]].pages;
         page_owner[page] = -1;
@@ -585,6 +636,7 @@ struct CardModel::Impl {
       arrival.out_port = write.header.out_port;
       arrival.tclass = write.header.tclass;
       SlotVoq& state = slot_voq[write.voq];
+      occupancy_delta[write.voq].push_back({cycle, cycle + kCountSlack, 1});
       ++state.occupancy;
       state.unfetched.push_back(id);
       ++taken;
@@ -727,6 +779,7 @@ struct CardModel::Impl {
       return;
     }
     int id = static_cast<int>(responded++);
+    response_cycles.push_back(cycle);
     if (err) {
       bump(CNT_DRAM_WRITE_ERR, cycle, cycle);
       raise(0, cycle);
@@ -796,7 +849,8 @@ struct CardModel::Impl {
   }
 
   // Departures that left before the start beat's slot u (decided in u - 2
-  // or earlier) are seen, and those that leave in u or u + 1 may be.
+  // or earlier) are seen. Those decided in u - 1 to u + 1 may be, because
+  // a departure in slot u can mean its decision or its cell leaving.
   Verdict admit(const Packet& packet, bool late_view) {
     if (packet.out_port >= s.outputs || packet.length < kLenMin || packet.length > kLenMax)
       return VERDICT_DROP_META;
@@ -810,7 +864,7 @@ struct CardModel::Impl {
     long free = s.dram_pages - pages_taken;
     long claim = pack_voq[voq].opened;
     if (late_view || slot >= 2) {
-      uint64_t seen = late_view ? slot : slot - 2;
+      uint64_t seen = late_view ? slot + 1 : slot - 2;
       free += returned_by(seen);
       claim -= departed_by(voq, seen);
     }
@@ -838,11 +892,15 @@ struct CardModel::Impl {
           record.verdict = found ? VERDICT_ADMIT : VERDICT_DROP_ADMISSION;
         }
         uint64_t start = packet.start_cycle;
+        uint64_t decided = start + kDecideCycles;
         switch (record.verdict) {
-          case VERDICT_ADMIT: bump(CNT_PKT_ACCEPTED, start, start); break;
-          case VERDICT_DROP_META: bump(CNT_DROP_META, start, start); break;
-          case VERDICT_DROP_NOT_READY: bump(CNT_DROP_NOT_READY, start, start); break;
-          default: bump(CNT_DROP_ADMISSION, start, start); break;
+          case VERDICT_ADMIT:
+            bump_at(CNT_PKT_ACCEPTED, start, decided);
+            claim_delta[voq].push_back({start, decided, ceil_div(packet.length, kSegDataMax)});
+            break;
+          case VERDICT_DROP_META: bump_at(CNT_DROP_META, start, decided); break;
+          case VERDICT_DROP_NOT_READY: bump_at(CNT_DROP_NOT_READY, start, decided); break;
+          default: bump_at(CNT_DROP_ADMISSION, start, decided); break;
         }
       }
       if (record.verdict == VERDICT_ADMIT) {
@@ -889,14 +947,22 @@ struct CardModel::Impl {
     PackVoq& state = pack_voq[voq];
     if (!state.open) return true;
     if (!state.writes.empty()) {
-      const WriteRec& write = writes[state.writes.front()];
+      int id = state.writes.front();
+      const WriteRec& write = writes[id];
       if (write.header.used <= state.fill) {
+        end_beats.push_back({voq, state.opened - 1, state.end_cycle, false, id});
         close_cell(voq, CLOSE_EARLY, write.cycle);
         try_match(voq);
+      } else {
+        end_beats.push_back({voq, state.opened - 1, state.end_cycle, true, -1});
       }
       return true;
     }
-    return unmatched_writes > 0 || finishing;
+    if (unmatched_writes > 0 || finishing) {
+      end_beats.push_back({voq, state.opened - 1, state.end_cycle, true, -1});
+      return true;
+    }
+    return false;
   }
 
   void open_cell(int voq, uint64_t earliest, uint64_t latest) {
@@ -909,6 +975,7 @@ struct CardModel::Impl {
     if (state.opened % kPageCells == 0) {
       ++pages_taken;
       take_events.push_back({earliest, latest});
+      page_delta[voq].push_back({earliest, latest + kCountSlack, 1});
     }
     ++state.opened;
   }
@@ -940,6 +1007,7 @@ struct CardModel::Impl {
     bool aborted = packet.err || static_cast<int>(packet.bytes.size()) != packet.length;
     if (aborted) bump(CNT_ABORT, packet.end_cycle, packet.end_cycle);
 
+    long opened_before = state.opened;
     int position = 0;
     bool first = true;
     for (;;) {
@@ -970,6 +1038,8 @@ struct CardModel::Impl {
       if (kPayloadBytes - state.fill < kSegHeader + 1) close_cell(voq, CLOSE_FULL, packet.end_cycle);
       break;
     }
+    int unused = ceil_div(packet.length, kSegDataMax) - static_cast<int>(state.opened - opened_before);
+    if (unused) claim_delta[voq].push_back({packet.end_cycle, packet.end_cycle + kCountSlack, -unused});
     try_match(voq);
   }
 
@@ -977,8 +1047,10 @@ struct CardModel::Impl {
     PackVoq& state = pack_voq[voq];
     for (;;) {
       if (state.closed.empty() && !state.writes.empty() && state.open &&
-          writes[state.writes.front()].header.used <= state.fill)
+          writes[state.writes.front()].header.used <= state.fill) {
+        end_beats.push_back({voq, state.opened - 1, state.end_cycle, false, state.writes.front()});
         close_cell(voq, CLOSE_EARLY, state.end_cycle);
+      }
       if (state.closed.empty() || state.writes.empty()) return;
       match(voq, state.closed.front(), state.writes.front());
       state.closed.pop_front();
@@ -1005,6 +1077,7 @@ struct CardModel::Impl {
     }
 
     writes[id].bytes.reset();
+    writes[id].close_earliest = closed.earliest;
 
     // location in the page list
     long chunk = closed.index / kPageCells;
@@ -1031,31 +1104,144 @@ struct CardModel::Impl {
     }
   }
 
-  // Tokens come one every rate slots from an empty bucket of depth tokens.
+  // ---- close-rate bucket ----
+
+  // Most tokens that can come in over slots first to last, one more per
+  // rate run than whole runs give, because the token timer phase is not
+  // observed.
+  uint64_t tokens_in(uint64_t first, uint64_t last) const {
+    uint64_t total = 0;
+    for (size_t k = 0; k < bucket.size(); ++k) {
+      uint64_t from = std::max(first, bucket[k].first);
+      uint64_t to = k + 1 < bucket.size() ? std::min(last, bucket[k + 1].last) : last;
+      if (from > to) continue;
+      total += (to - from) / static_cast<uint64_t>(bucket[k].rate) + 1;
+    }
+    return total;
+  }
+
+  // Most tokens held at the start of a slot, from the depths in effect
+  uint64_t depth_at(uint64_t slot) const {
+    int depth = 0;
+    for (size_t k = 0; k < bucket.size(); ++k) {
+      bool effective = bucket[k].first <= slot && (k + 1 == bucket.size() || bucket[k + 1].last >= slot);
+      if (effective) depth = std::max(depth, bucket[k].depth);
+    }
+    return static_cast<uint64_t>(depth);
+  }
+
   // A close lies between the end beat of its cell's last packet and its
-  // write, so every run of early closes is held to the tokens that can have
-  // come in from the first one's end beat to the last one's write.
+  // write. Every run of early closes is held to the tokens held at the
+  // earliest close of the run plus those that came in up to its last write,
+  // and all of them to the tokens that came in since reset.
   void check_bucket(uint64_t earliest, uint64_t write_cycle) {
     ++early_total;
     uint64_t slot = slot_of(write_cycle);
-    uint64_t rate = static_cast<uint64_t>(s.bucket_rate);
-    expect(uint64_t(early_total) <= slot / rate + 1, write_cycle,
+    early_closes.push_back({earliest, write_cycle});
+    expect(uint64_t(early_total) <= tokens_in(0, slot), write_cycle,
            "early close " + std::to_string(early_total) + " by slot " + std::to_string(slot) +
                " takes more tokens than the bucket had");
-    early_slots.push_back(slot_of(earliest));
-    while (early_slots.size() > static_cast<size_t>(s.bucket_depth) + 64) early_slots.pop_front();
+    early_slots.push_back({slot_of(earliest), slot});
+    while (early_slots.size() > 320) early_slots.pop_front();
     uint64_t run = 0;
-    for (auto first = early_slots.rbegin(); first != early_slots.rend(); ++first) {
+    uint64_t from = slot;
+    for (auto close = early_slots.rbegin(); close != early_slots.rend(); ++close) {
       ++run;
-      uint64_t span = slot >= *first ? slot - *first : 0;
-      if (run > uint64_t(s.bucket_depth) + span / rate + 1) {
-        expect(false, write_cycle, "run of " + std::to_string(run) + " early closes within " +
-                                       std::to_string(span) + " slots exceeds the bucket");
+      from = std::min(from, close->first);
+      uint64_t limit = depth_at(from) + tokens_in(from, slot);
+      if (run > limit) {
+        expect(false, write_cycle, "run of " + std::to_string(run) + " early closes in slots " +
+                                       std::to_string(from) + " to " + std::to_string(slot) +
+                                       " exceeds the bucket (" + std::to_string(limit) + " tokens)");
         early_slots.clear();
         return;
       }
     }
     ++checks;
+  }
+
+  // Fewest tokens held at the end of every slot. Closes take their token at
+  // their write and rates change at the last slot of their write, so a
+  // close in flight can leave the real bucket one lower than this count.
+  std::vector<int> tokens_low() const {
+    uint64_t last = slot_of(next_cycle) + 1;
+    std::vector<int> taken(last + 1, 0);
+    for (const EarlyClose& close : early_closes)
+      if (slot_of(close.written) <= last) ++taken[slot_of(close.written)];
+    std::vector<int> held(last + 1, 0);
+    int tokens = 0;
+    int timer = 0;
+    size_t setting = 0;
+    for (uint64_t slot = 0; slot <= last; ++slot) {
+      while (setting + 1 < bucket.size() && bucket[setting + 1].last <= slot) {
+        ++setting;
+        tokens = std::min(tokens, bucket[setting].depth);
+        timer = 0;
+      }
+      if (++timer >= bucket[setting].rate) {
+        timer = 0;
+        tokens = std::min(tokens + 1, bucket[setting].depth);
+      }
+      tokens -= taken[slot];
+      held[slot] = tokens;
+    }
+    return held;
+  }
+
+  // An end beat that leaves its cell open while the VOQ holds no older cell
+  // and the bucket surely has a token must close the cell at once. Slots
+  // near a BUCKET write and departures of the end beat's slot and the next
+  // are order free.
+  void check_end_beats() {
+    if (end_beats.empty()) return;
+    std::vector<int> held = tokens_low();
+    uint64_t buffered = static_cast<uint64_t>(s.write_cells);
+    for (const EndBeat& end : end_beats) {
+      uint64_t slot = slot_of(end.end_cycle);
+      if (slot < 3 || slot >= held.size()) continue;
+      if (departed_by(end.voq, slot - 2) < end.index) continue;
+      bool near_write = false;
+      for (size_t k = 1; k < bucket.size(); ++k)
+        near_write |= slot + 2 >= bucket[k].first && slot <= bucket[k].last + 2 + 2 * bucket[k].depth +
+                                                              std::max(bucket[k].rate, bucket[k - 1].rate);
+      if (near_write) continue;
+      long flight = 0;
+      for (const EarlyClose& close : early_closes)
+        if (close.earliest <= end.end_cycle + kPhases && slot_of(close.written) >= slot) ++flight;
+      if (held[slot - 1] - flight < kTokenMargin) continue;
+
+      std::string cell = "cell " + std::to_string(end.index) + " of VOQ " + std::to_string(end.voq);
+      if (end.continued) {
+        expect(false, end.end_cycle, cell + " left open at its end beat with a token and no older cell held");
+        continue;
+      }
+      // Closed at the end beat, the cell is written ahead of every cell
+      // closed later and soon after the write port has room.
+      const WriteRec& write = writes[end.write];
+      int overtaken = -1;
+      for (int id = end.write - 1; id >= 0 && writes[id].cycle + kPhases * kFlushSlack >= end.end_cycle; --id)
+        if (writes[id].close_earliest > end.end_cycle + 2 * kPhases) overtaken = id;
+      uint64_t room = room_after(end.end_cycle + kPhases * kRoomSlots);
+      bool prompt = overtaken < 0 && write.cycle <= room + kPhases * kRoomSlots + buffered * kPhases;
+      expect(prompt, write.cycle,
+             cell + " written " + std::to_string(slot_of(write.cycle) - slot) + " slots after its end beat" +
+                 (overtaken >= 0 ? ", behind a cell closed later" : ", with room to write it from slot " +
+                                                                        std::to_string(slot_of(room))) +
+                 ", where it had to close at once");
+    }
+    end_beats.clear();
+  }
+
+  // First cycle from the given one with fewer than wbuf_cells writes open
+  uint64_t room_after(uint64_t cycle) const {
+    for (;; cycle += kPhases) {
+      long issued = std::upper_bound(writes.begin(), writes.end(), cycle,
+                                     [](uint64_t at, const WriteRec& rec) { return at < rec.cycle; }) -
+                    writes.begin();
+      long answered = std::upper_bound(response_cycles.begin(), response_cycles.end(), cycle) -
+                      response_cycles.begin();
+      if (issued - answered < s.write_cells || cycle > next_cycle) return cycle;
+    }
   }
 
   void run_early_checks() {
@@ -1080,7 +1266,9 @@ struct CardModel::Impl {
   // A cell open past its flush timeout is queued within 32 slots and then
   // waits for a token, behind at most every other VOQ.
   void check_flush() {
-    uint64_t bound = uint64_t(s.flush_timeout) + 32 + uint64_t(s.bucket_rate) * (voqs + 1) + kFlushSlack;
+    int rate = 0;
+    for (const BucketSetting& setting : bucket) rate = std::max(rate, setting.rate);
+    uint64_t bound = uint64_t(s.flush_timeout) + 32 + uint64_t(rate) * (voqs + 1) + kFlushSlack;
     uint64_t now = slot_of(next_cycle);
     for (int voq = 0; voq < voqs; ++voq) {
       PackVoq& state = pack_voq[voq];
@@ -1129,12 +1317,22 @@ struct CardModel::Impl {
     pack_progress();
     run_early_checks();
     check_flush();
+    check_registers();
   }
 
+  // A second call only judges the register reads given since the first.
   void finish() {
+    if (finishing) {
+      check_registers();
+      return;
+    }
     finishing = true;
     pack_progress();
     run_early_checks();
+    for (int voq = 0; voq < kVoqSpace; ++voq)
+      if (pack_voq[voq].open && pack_voq[voq].closed.empty() && pack_voq[voq].writes.empty())
+        end_beats.push_back({voq, pack_voq[voq].opened - 1, pack_voq[voq].end_cycle, true, -1});
+    check_end_beats();
     for (int voq = 0; voq < kVoqSpace; ++voq) {
       const PackVoq& state = pack_voq[voq];
       if (!state.closed.empty())
@@ -1145,74 +1343,205 @@ struct CardModel::Impl {
                              " hold no expected cell, first seq " +
                              std::to_string(writes[state.writes.front()].header.seq));
     }
-    for (const RegisterRead& read : register_reads) check_register(read);
-    register_reads.clear();
+    check_registers();
   }
 
   // ---- registers ----
 
+  // A read is judged once the slot path is past it and every packet that
+  // started up to its decision cycle is settled, so that no event it can
+  // have seen is still unknown. Closes are known only from their writes,
+  // so reads of the close counters wait for finish().
+  bool settled(const RegisterRead& read) const {
+    if (finishing) return true;
+    if (next_cycle <= read.last + kSettleCycles) return false;
+    uint64_t horizon = read.last + kDecideCycles + kCountSlack;
+    if (packets.empty() || packets.back().packet.start_cycle <= horizon) return false;
+    if (packet_next < packets.size() && packets[packet_next].packet.start_cycle <= horizon) return false;
+    return true;
+  }
+
+  // Reads settle in the order they were given, apart from the close
+  // counters, which are held until finish().
+  void check_registers() {
+    while (!register_reads.empty()) {
+      const RegisterRead& read = register_reads.front();
+      bool closes = read.address == counter_address(CNT_CELL_CLOSED) ||
+                    read.address == counter_address(CNT_EARLY_CLOSE);
+      if (closes && !finishing) {
+        final_reads.push_back(read);
+      } else {
+        if (!settled(read)) return;
+        check_register(read);
+      }
+      register_reads.pop_front();
+    }
+    if (!finishing) return;
+    for (const RegisterRead& read : final_reads) check_register(read);
+    final_reads.clear();
+  }
+
+  // Range of a count made of signed changes, each seen or not within the
+  // access
+  std::pair<long, long> delta_range(const std::vector<Delta>& deltas, uint64_t first, uint64_t last) const {
+    long low = 0;
+    long high = 0;
+    for (const Delta& delta : deltas) {
+      if (delta.latest < first) {
+        low += delta.amount;
+        high += delta.amount;
+      } else if (delta.earliest <= last) {
+        (delta.amount < 0 ? low : high) += delta.amount;
+      }
+    }
+    return {low, high};
+  }
+
+  // VOQ_SEL as written before the access, -1 when a write overlaps it
+  int selected_voq(uint64_t first) const {
+    int voq = 0;
+    for (const RegisterWrite& write : voq_selects) {
+      if (write.last <= first) voq = static_cast<int>(write.data & 0xFF);
+      else if (write.first <= first) return -1;
+    }
+    return voq;
+  }
+
+  void check_voq_read(const RegisterRead& read) {
+    int voq = selected_voq(read.first);
+    if (voq < 0) return;
+    const char* name = read.address == 0x038 ? "VOQ_OCC" : read.address == 0x03C ? "VOQ_CELLS" : "VOQ_PAGES";
+    if (voq / 4 >= s.outputs) {
+      expect(read.value == 0, read.last, std::string(name) + " of VOQ " + std::to_string(voq) + " read " +
+                                             std::to_string(read.value) + ", expected 0");
+      return;
+    }
+    const std::vector<Delta>& deltas = read.address == 0x038   ? occupancy_delta[voq]
+                                       : read.address == 0x03C ? claim_delta[voq]
+                                                               : page_delta[voq];
+    std::pair<long, long> range = delta_range(deltas, read.first, read.last);
+    long value = static_cast<long>(read.value);
+    expect(value >= range.first && value <= range.second, read.last,
+           std::string(name) + " of VOQ " + std::to_string(voq) + " read " + std::to_string(value) + ", expected " +
+               std::to_string(range.first) + (range.second > range.first ? " to " + std::to_string(range.second) : ""));
+  }
+
+  // IRQ_STATUS bit: set when an event came before the access and after the
+  // last clear, clear when no event came after a clear that preceded it
+  void check_irq_read(const RegisterRead& read) {
+    uint64_t first = read.first > kCountSlack ? read.first - kCountSlack : 0;
+    uint64_t last = read.last + kCountSlack;
+    for (int bit = 0; bit < 3; ++bit) {
+      bool seen = (read.value >> bit) & 1;
+      uint64_t cleared_by = 0;                  // cycle after which a clear surely took effect
+      uint64_t cleared_from = 0;                // earliest cycle a clear may have taken effect
+      bool any_clear = false;
+      for (const RegisterWrite& clear : irq_clears) {
+        if (!((clear.data >> bit) & 1) || clear.first > read.last) continue;
+        any_clear = true;
+        cleared_by = std::max(cleared_by, clear.last);
+        cleared_from = std::max(cleared_from, clear.first);
+      }
+      bool must = false;
+      bool may = false;
+      for (uint64_t event : irq_cycles[bit]) {
+        if (event > last) break;
+        may |= !any_clear || event + kCountSlack >= cleared_from;
+        must |= event < first && (!any_clear || event > cleared_by + kCountSlack);
+      }
+      if (seen) expect(may, read.last, "IRQ_STATUS bit " + std::to_string(bit) + " set with no event");
+      else expect(!must, read.last, "IRQ_STATUS bit " + std::to_string(bit) + " clear after its event");
+    }
+  }
+
   void check_register(const RegisterRead& read) {
-    std::string name;
     uint64_t first = read.first > kCountSlack ? read.first - kCountSlack : 0;
     uint64_t last = read.last + kCountSlack;
     if (read.address >= 0x100 && read.address < counter_address(CNT_COUNT) && read.address % 4 == 0) {
       Counter counter = static_cast<Counter>((read.address - 0x100) / 4);
       uint64_t low = 0;
       uint64_t high = 0;
+      uint64_t missed = 0;                      // earliest cycle of the last event surely counted
       for (const Event& event : count_events[counter]) {
-        if (event.latest < read.first) ++low;
+        if (event.latest < read.first) {
+          ++low;
+          if (low == uint64_t(read.value) + 1) missed = event.earliest;
+        }
         if (event.earliest <= read.last) ++high;
       }
       uint32_t offset = read.value - static_cast<uint32_t>(low);
       expect(offset <= high - low, read.last,
              std::string(counter_name(counter)) + " read " + std::to_string(read.value) + ", expected " +
-                 std::to_string(low) + (high > low ? " to " + std::to_string(high) : ""));
+                 std::to_string(low) + (high > low ? " to " + std::to_string(high) : "") +
+                 (read.value < low ? ", event " + std::to_string(read.value + 1) + " from cycle " +
+                                         std::to_string(missed) + " not counted"
+                                   : ""));
       return;
     }
-    if (read.address == 0x008) {
-      uint32_t value = read.value;
-      uint64_t ready_cycle = ready_at();
-      bool ready_low = first < ready_cycle;
-      bool ready_high = last >= ready_cycle;
-      bool ready = value & 1;
-      expect(ready ? ready_high : ready_low, read.last, "STATUS.ready " + std::to_string(ready));
-      bool building_bit = (value >> 1) & 1;
-      bool building_possible = enable_slot != kNever && last >= enable_slot * kPhases && first < ready_cycle;
-      bool idle_possible = enable_slot == kNever || first < enable_slot * kPhases || last >= ready_cycle;
-      expect(building_bit ? building_possible : idle_possible, read.last,
-             "STATUS.building " + std::to_string(building_bit));
-      for (int bit = 0; bit < 2; ++bit) {
-        bool seen = (value >> (2 + bit)) & 1;
-        bool possible = false;
-        for (uint64_t slot = slot_of(first); slot <= slot_of(last); ++slot) {
-          uint8_t flags = slot < link_flags.size() ? link_flags[slot] : (link_flags.empty() ? 0 : link_flags.back());
-          if (((flags >> bit) & 1) == seen) possible = true;
-        }
-        expect(possible, read.last, std::string(bit == 0 ? "STATUS.locked " : "STATUS.withholding ") +
-                                        std::to_string(seen));
-      }
-      long free_low = s.dram_pages;
-      long free_high = s.dram_pages;
-      for (const Event& event : take_events) {
-        if (event.earliest <= last) --free_low;
-        if (event.latest + kCountSlack < first) --free_high;
-      }
-      for (uint64_t slot : page_returns) {
-        if ((slot + 1) * kPhases < first) ++free_low;
-        if (slot * kPhases <= last) ++free_high;
-      }
-      long free = (value >> 16) & 0x7FFF;
-      expect(free >= free_low && free <= free_high, read.last,
-             "STATUS.free_pages " + std::to_string(free) + ", expected " + std::to_string(free_low) +
-                 " to " + std::to_string(free_high));
+    if (read.address == 0x038 || read.address == 0x03C || read.address == 0x040) {
+      check_voq_read(read);
       return;
     }
     if (read.address == 0x02C) {
-      for (int bit = 0; bit < 3; ++bit) {
-        if (!((read.value >> bit) & 1)) continue;
-        bool possible = !irq_cycles[bit].empty() && irq_cycles[bit].front() <= last;
-        expect(possible, read.last, "IRQ_STATUS bit " + std::to_string(bit) + " set with no event");
+      check_irq_read(read);
+      return;
+    }
+    if (read.address != 0x008) return;
+
+    uint32_t value = read.value;
+    uint64_t ready_cycle = ready_at();
+    bool ready_low = first < ready_cycle;
+    bool ready_high = last >= ready_cycle;
+    bool ready = value & 1;
+    expect(ready ? ready_high : ready_low, read.last, "STATUS.ready " + std::to_string(ready));
+    bool building_bit = (value >> 1) & 1;
+    bool building_possible = enable_slot != kNever && last >= enable_slot * kPhases && first < ready_cycle;
+    bool idle_possible = enable_slot == kNever || first < enable_slot * kPhases || last >= ready_cycle;
+    expect(building_bit ? building_possible : idle_possible, read.last,
+           "STATUS.building " + std::to_string(building_bit));
+    for (int bit = 0; bit < 2; ++bit) {
+      bool seen = (value >> (2 + bit)) & 1;
+      bool possible = false;
+      for (uint64_t slot = slot_of(first); slot <= slot_of(last); ++slot) {
+        uint8_t flags = slot < link_flags.size() ? link_flags[slot] : (link_flags.empty() ? 0 : link_flags.back());
+        if (((flags >> bit) & 1) == seen) possible = true;
       }
+      expect(possible, read.last, std::string(bit == 0 ? "STATUS.locked " : "STATUS.withholding ") +
+                                      std::to_string(seen));
+    }
+
+    // free pages read 0 until the walk is done
+    long free = (value >> 16) & 0x7FFF;
+    if (ready_low && free == 0) {
+      ++checks;
+      return;
+    }
+    long free_low = s.dram_pages;
+    long free_high = s.dram_pages;
+    for (const Event& event : take_events) {
+      if (event.earliest <= last) --free_low;
+      if (event.latest + kCountSlack < first) --free_high;
+    }
+    for (uint64_t slot : page_returns) {
+      if ((slot + 1) * kPhases < first) ++free_low;
+      if (slot * kPhases <= last) ++free_high;
+    }
+    if (!ready_high) free_low = free_high = 0;
+    expect(free >= free_low && free <= free_high, read.last,
+           "STATUS.free_pages " + std::to_string(free) + ", expected " + std::to_string(free_low) +
+               (free_high > free_low ? " to " + std::to_string(free_high) : ""));
+  }
+
+  void register_write(uint64_t first, uint64_t last, uint32_t address, uint32_t data) {
+    if (address == 0x014) {
+      int rate = data & 0xFF;
+      int depth = (data >> 8) & 0xFF;
+      if (rate < 1 || depth < 1) return;
+      bucket.push_back({slot_of(first), slot_of(last), rate, depth});
+    } else if (address == 0x02C) {
+      irq_clears.push_back({first, last, data & 7u});
+    } else if (address == 0x034) {
+      voq_selects.push_back({first, last, data});
     }
   }
 };
@@ -1284,6 +1613,10 @@ void CardModel::observe_register(uint64_t first_cycle, uint64_t last_cycle, uint
   impl_->register_reads.push_back({first_cycle, last_cycle, address, value});
 }
 
+void CardModel::observe_write(uint64_t first_cycle, uint64_t last_cycle, uint32_t address, uint32_t data) {
+  impl_->register_write(first_cycle, last_cycle, address, data);
+}
+
 void CardModel::advance(uint64_t cycle) { impl_->advance(cycle); }
 uint64_t CardModel::processed_cycle() const { return impl_->next_cycle; }
 void CardModel::finish() { impl_->finish(); }
@@ -1314,7 +1647,7 @@ uint32_t CardModel::status() const {
   uint32_t value = (ready ? 1u : 0u) | (building ? 2u : 0u);
   value |= impl.locked ? 4u : 0u;
   value |= impl.withheld(slot_of(cycle)) ? 8u : 0u;
-  value |= static_cast<uint32_t>(free_pages() & 0x7FFF) << 16;
+  if (ready) value |= static_cast<uint32_t>(free_pages() & 0x7FFF) << 16;
   return value;
 }
 
@@ -1327,7 +1660,10 @@ VoqState CardModel::voq(int voq) const {
   if (voq < 0 || voq >= kVoqSpace) return state;
   const Impl::PackVoq& pack = impl.pack_voq[voq];
   const Impl::SlotVoq& slot = impl.slot_voq[voq];
-  state.claim = static_cast<int>(pack.opened - static_cast<long>(slot.departures.size()));
+  uint64_t frontier = impl.packet_next < impl.packets.size()
+                          ? slot_of(impl.packets[impl.packet_next].packet.start_cycle)
+                          : slot_of(impl.next_cycle);
+  state.claim = static_cast<int>(pack.opened - impl.departed_by(voq, frontier));
   state.occupancy = slot.occupancy;
   state.pending = slot.pending;
   state.fetched = slot.fetched;

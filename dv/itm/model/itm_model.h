@@ -33,7 +33,8 @@ using Cell = std::array<uint8_t, kCellBytes>;
 // Build parameters and register settings
 // -----------------------------------------------------------------------------
 
-// Registers are taken as written before CTRL.enable and are not changed later.
+// Registers are taken as written before CTRL.enable. BUCKET holds its reset
+// value here and every write of it goes through observe_write().
 struct Settings {
   int outputs = 8;
   int classes = 4;
@@ -41,6 +42,7 @@ struct Settings {
   int pages = 64;                               // pages of the build
   int head_cells = 64;
   int record_depth = 32;
+  int write_cells = 8;                          // wbuf_cells
   int card_port = 0;
   int grant_delay = 24;                         // GRANT_DELAY, D
   int flush_timeout = 32;                       // FLUSH_TIMEOUT, slots
@@ -171,6 +173,9 @@ constexpr uint32_t counter_address(Counter counter) { return 0x100u + 4u * count
 enum IrqBit : uint32_t { IRQ_WRITE_ERR = 1u, IRQ_READ_ERR = 2u, IRQ_LOCK_LOST = 4u };
 
 // Per-VOQ counts after the last processed cycle
+// The packet path can run behind the slot path, so claim is taken at the
+// start beat of the first packet not yet settled, with the departures
+// decided before it.
 struct VoqState {
   int claim = 0;                                // C_v, cells held and claimed
   int occupancy = 0;                            // A_v, announced and not departed
@@ -251,10 +256,16 @@ class CardModel {
   void observe_cell(uint64_t slot, int sub, bool valid, const uint8_t* bytes);
 
   // APB read with the first and last core cycles in which the access could
-  // have sampled the register. The counters, STATUS and IRQ_STATUS are
-  // checked at finish(), other addresses are taken and ignored.
+  // have sampled the register. The counters, STATUS, IRQ_STATUS and the VOQ
+  // status window are checked once every event up to the access is known,
+  // at the latest at finish(). Other addresses are taken and ignored.
   void observe_register(uint64_t first_cycle, uint64_t last_cycle, uint32_t address,
                         uint32_t value);
+
+  // APB write that completed without pslverr, with the core cycles in which
+  // it can take effect. BUCKET, IRQ_STATUS (write one to clear) and VOQ_SEL
+  // are used, other addresses are ignored.
+  void observe_write(uint64_t first_cycle, uint64_t last_cycle, uint32_t address, uint32_t data);
 
   // ---- processing ----
 
@@ -266,7 +277,8 @@ class CardModel {
   uint64_t processed_cycle() const;             // next cycle to process
 
   // End of test: every observation is in. Settles the pending packet path as
-  // if no further close happened, and checks cells still expected.
+  // if no further close happened, and checks cells still expected. A second
+  // call judges the register reads given since the first.
   void finish();
 
   // ---- results ----

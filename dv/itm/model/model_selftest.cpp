@@ -203,6 +203,10 @@ void test_formats() {
 void test_worked_example() {
   Settings settings = iq8_settings();
   settings.card_port = 9;
+
+  // A bucket of one token never makes the end-beat close a must, so cell 0
+  // can stay open as in the example.
+  settings.bucket_depth = 1;
   Bench bench(settings);
   bench.model.enable(2);
   uint64_t ready = bench.model.ready_cycle();
@@ -285,6 +289,59 @@ void test_bucket() {
         "second early close without a token found");
 }
 
+// A BUCKET write that lowers the depth cuts the tokens held, so three early
+// closes right after it are one too many
+void test_bucket_write() {
+  Settings settings = iq8_settings();
+  Bench bench(settings);
+  bench.model.enable(2);
+  bench.model.observe_write(300, 320, 0x014, 0x01FF);
+  std::vector<Cell> cells;
+  std::vector<std::vector<uint8_t>> data;
+  for (int voq = 0; voq < 3; ++voq) data.push_back(bytes_of(100, 20 + voq));
+  for (int voq = 0; voq < 3; ++voq) {
+    bench.model.packet(make_packet(400 + 10 * voq, 1, voq, data[voq]));
+    cells.push_back(build_cell(0, 1, voq, 0, 104, {{0, 100, false, true, true, &data[voq], 0, 100}}));
+  }
+  for (int voq = 0; voq < 3; ++voq)
+    bench.model.write(440 + 10 * voq, settings.dram_base + voq * kPageBytes, cells[voq].data());
+  bench.run_to(600);
+  bench.model.finish();
+  check(bench.model.errors().size() == 1 && has_error(bench.model, "exceeds the bucket"),
+        "early closes after a depth cut held to the new depth");
+}
+
+// A cell left open at its end beat with tokens in the bucket and no older
+// cell, and register reads outside their windows, are reported
+void test_required_close_and_reads() {
+  Settings settings = iq8_settings();
+  Bench bench(settings);
+  bench.model.enable(2);
+  bench.model.observe_write(100, 110, 0x034, 4);
+  std::vector<uint8_t> first = bytes_of(100, 30);
+  std::vector<uint8_t> second = bytes_of(100, 31);
+  bench.model.packet(make_packet(200, 1, 0, first));
+  bench.model.packet(make_packet(300, 1, 0, second));
+  Cell cell = build_cell(0, 1, 0, 0, 208,
+                         {{0, 100, false, true, true, &first, 0, 100},
+                          {104, 100, false, true, true, &second, 0, 100}});
+  bench.model.write(320, settings.dram_base, cell.data());
+
+  bench.model.observe_register(190, 202, counter_address(CNT_PKT_ACCEPTED), 0);
+  bench.model.observe_register(206, 220, counter_address(CNT_PKT_ACCEPTED), 0);
+  bench.model.observe_register(250, 260, 0x03C, 1);
+  bench.model.observe_register(250, 260, 0x040, 2);
+  bench.model.observe_register(250, 260, 0x02C, 0);
+  bench.model.observe_register(250, 260, 0x02C, 2);
+  bench.run_to(400);
+  bench.model.finish();
+  check(has_error(bench.model, "left open at its end beat"), "required end-beat close found");
+  check(has_error(bench.model, "CNT_PKT_ACCEPTED read 0, expected 1"), "accepted count 4 cycles after the start beat");
+  check(has_error(bench.model, "VOQ_PAGES of VOQ 4 read 2, expected 1"), "VOQ_PAGES against the model");
+  check(has_error(bench.model, "IRQ_STATUS bit 1 set with no event"), "IRQ_STATUS bit without an event");
+  check(bench.model.errors().size() == 4, "no other error in the register reads");
+}
+
 // An open cell whose close is not yet known holds the packet path back
 void test_close_resolution() {
   Settings settings = iq8_settings();
@@ -365,6 +422,7 @@ void test_admission() {
 // aborted, and one that runs long is cut at its length field
 void test_abort() {
   Settings settings = iq8_settings();
+  settings.bucket_depth = 1;
   Bench bench(settings);
   bench.model.enable(2);
   std::vector<uint8_t> short_bytes = bytes_of(150, 6);
@@ -523,11 +581,11 @@ void test_departures() {
   check(out44.cell[1].kind == CELL_DATA && out44.cell[1].bytes == cells[1], "grant B takes cell 1");
   check(bench.model.voq(voq).occupancy == 2, "two cells departed");
 
-  // admission sees those departures from slot 45 on, may see them in 44
-  // and 43, and cannot see them before
+  // admission sees those departures, decided in slot 43, from slot 45 on,
+  // may see them in slots 42 to 44, and cannot see them before
   std::vector<uint8_t> small = bytes_of(64, 9);
   std::vector<uint8_t> other = bytes_of(64, 10);
-  int before = bench.model.packet(make_packet(42 * 8 + 2, 1, 0, small));
+  int before = bench.model.packet(make_packet(41 * 8 + 2, 1, 0, small));
   int window = bench.model.packet(make_packet(44 * 8 + 2, 1, 0, small));
   int after = bench.model.packet(make_packet(45 * 8 + 2, 1, 0, other));
 
@@ -594,7 +652,7 @@ void test_departures() {
   int refused = bench.model.packet(make_packet(99 * 8 + 1, 1, 0, large));
   int taken = bench.model.packet(make_packet(110 * 8 + 1, 1, 0, last));
   Cell alone = build_cell(0, 1, 0, 5, 68, {{0, 64, false, true, true, &last, 0, 64}});
-  bench.model.write(150 * 8, base + 1280, alone.data());
+  bench.model.write(112 * 8, base + 1280, alone.data());
   bench.run_to(152 * 8);
   check(bench.out(99).cell[0].kind == CELL_DATA, "cell 4 departs");
   check(bench.model.verdict(refused) == VERDICT_DROP_ADMISSION, "order-free drop taken from the write");
@@ -604,7 +662,7 @@ void test_departures() {
   bench.model.observe_register(440, 470, counter_address(CNT_CELL_DEPARTED), 3);
   bench.model.observe_register(440, 470, counter_address(CNT_NULL_LATE), 2);
   bench.model.observe_register(600, 640, 0x008, 0x003F0005);
-  bench.model.observe_register(40, 60, 0x008, 0x00400000);
+  bench.model.observe_register(40, 60, 0x008, 0x00000000);
   bench.model.finish();
   const std::vector<std::string>& errors = bench.model.errors();
   check(has_error(bench.model, "ing_word 0x0"), "wrong ingress word reported");
@@ -955,6 +1013,8 @@ int main() {
   test_worked_example();
   test_cell_faults();
   test_bucket();
+  test_bucket_write();
+  test_required_close_and_reads();
   test_close_resolution();
   test_admission();
   test_abort();

@@ -222,7 +222,7 @@ void Bench::reset_both() {
 // for it.
 void Bench::wait_ready() {
   const long ready_by = grid_slot_ + kReadyLimit;
-  while (!stop_ && grid_slot_ < ready_by && !(reg_read(kStatus, spec_.walk_reads) & 1)) run_slots(4);
+  while (!stop_ && grid_slot_ < ready_by && !(reg_read(kStatus) & 1)) run_slots(spec_.walk_reads ? 1 : 4);
   if (grid_slot_ >= ready_by) fail("ready", "STATUS.ready not set after " + std::to_string(kReadyLimit) + " slots");
   card_ready_ = true;
 }
@@ -344,8 +344,19 @@ uint32_t Bench::reg_read(uint32_t address, bool to_model) {
 }
 
 void Bench::reg_write(uint32_t address, uint32_t data) {
+  const long first = cycle_;
   const tb::ApbResult result = transfer(true, address, data);
+  const long last = cycle_;
   if (result.error) fail("apb", "write of " + hex(data) + " to " + hex(address) + " answered with pslverr");
+#ifdef LPS_ITM_MODEL
+  if (!result.error && first >= 0)
+    model_call([=](itm::CardModel& model) {
+      model.observe_write(static_cast<uint64_t>(first), static_cast<uint64_t>(last), address, data);
+    });
+#else
+  (void)first;
+  (void)last;
+#endif
 }
 
 void Bench::configure() {
@@ -559,7 +570,7 @@ void Bench::measure_cycle(bool valid, bool ready) {
   // the card may hold a start beat for two cycles after the one before it
   const bool start_hold = cycle_ - stats_.last_start <= 2;
   const long pending = dram_.writes_outstanding() + (top_->awvalid ? 1 : 0);
-  if (!start_hold && pending < kWriteCells) ++stats_.held_with_room;
+  if (!start_hold && pending < kWriteCells && stats_.held_with_room++ == 0) stats_.first_held_with_room = cycle_;
 
 }
 
@@ -874,7 +885,10 @@ void Bench::scheduler_slot(long slot) {
   for (int p = 0; p < kPorts; ++p) {
     const tb::LinkWord sent{tx_valid_[p], tx_word_[p], 0};
     const long traffic_slot = traffic_start_ < 0 ? -1 : slot - traffic_start_;
-    const tb::LinkWord delivered = grant_links_[p].transfer(sent, traffic_slot);
+    tb::LinkWord delivered = grant_links_[p].transfer(sent, traffic_slot);
+
+    // grant side slip: every word from the slip on comes one slot later
+    if (p == kCardPort && slip_at_ >= 0 && traffic_slot >= slip_at_) std::swap(delivered, slip_held_);
 
     tb::LinkWord ingress;
     std::vector<tb::Cell> dispatched;
@@ -937,6 +951,14 @@ void Bench::scheduler_slot(long slot) {
       xbar_[e][o] = {entry.valid, entry.in_port};
     }
 
+  const int card_state = scheduler_->link_state(kCardPort);
+  if (links_up_ && card_state != card_link_state_) {
+    if (card_link_state_ == kLinkUp) ++card_link_downs_;
+    if (card_state == kLinkUp) ++card_relinks_;
+    figure("card link state " + std::to_string(card_state) + " at slot", std::to_string(slot));
+  }
+  card_link_state_ = card_state;
+
   if (!links_up_) {
     bool all = true;
     for (int p = 0; p < kPorts; ++p) all &= scheduler_->link_state(p) == kLinkUp;
@@ -951,7 +973,7 @@ void Bench::track_progress(long slot) {
     stats_.progress_slot = slot;
     return;
   }
-  if (generating_ && !stop_ && slot - stats_.progress_slot > spec_.watchdog && !drained()) {
+  if (generating_ && !stop_ && !spec_.stranded && slot - stats_.progress_slot > spec_.watchdog && !drained()) {
     std::string waiting;
     if (source_.busy()) waiting += ", a packet to send";
     if (!dram_.idle()) waiting += ", DRAM accesses open";
@@ -969,6 +991,8 @@ void Bench::track_progress(long slot) {
 // decided in the slot before its cell leaves.
 void Bench::watch_read() {
   const uint32_t address = spec_.watches[stats_.watch_reads % spec_.watches.size()];
+  if (address == kVoqOcc || address == kVoqCells || address == kVoqPages)
+    reg_write(kVoqSel, static_cast<uint32_t>((stats_.watch_reads / spec_.watches.size()) % kVoqs));
   const long before = checker_.data_cells();
   const long first_slot = slot_;
   const uint32_t value = reg_read(address);
@@ -1048,6 +1072,7 @@ itm::Settings Bench::model_settings() const {
     settings.record_depth = 128;
   }
   settings.card_port = kCardPort;
+  settings.write_cells = kWriteCells;
   settings.grant_delay = spec_.grant_delay;
   settings.dram_base = spec_.dram_base;
   settings.dram_pages = pages_;
@@ -1055,10 +1080,6 @@ itm::Settings Bench::model_settings() const {
     const uint32_t data = write.data;
     switch (write.address) {
       case 0x010: settings.flush_timeout = data & 0xFFFF; break;
-      case 0x014:
-        settings.bucket_rate = data & 0xFF;
-        settings.bucket_depth = (data >> 8) & 0xFF;
-        break;
       case 0x024: settings.adm_reserve = data & 0x7FFF; break;
       case 0x028: settings.lock_loss = data & 0xFF; break;
       case 0x050:
@@ -1153,17 +1174,17 @@ void Bench::target(const std::string& name, double value, bool minimum, double l
 }
 
 // The VOQ status window after the drain, against the testbench's own
-// occupancy and the reference model's pages. With every packet out, a VOQ
-// claims only the cells it holds and keeps at most its tail page. A
-// selection above the build's outputs reads zero.
+// occupancy. Every read also goes to the reference model. With every packet
+// out, a VOQ keeps at most its tail page. A selection above the build's
+// outputs reads zero.
 void Bench::check_voq_window() {
   long pages = 0;
   const int selections = std::min(kVoqs + kClasses, 256);
   for (int v = 0; v < selections; ++v) {
     reg_write(kVoqSel, static_cast<uint32_t>(v));
-    const uint32_t occupancy = reg_read(kVoqOcc, false) & 0x7FFFF;
-    const uint32_t cells = reg_read(kVoqCells, false) & 0x7FFFF;
-    const uint32_t held = reg_read(kVoqPages, false) & 0x7FFF;
+    const uint32_t occupancy = reg_read(kVoqOcc) & 0x7FFFF;
+    const uint32_t cells = reg_read(kVoqCells) & 0x7FFFF;
+    const uint32_t held = reg_read(kVoqPages) & 0x7FFF;
     const std::string where = "VOQ " + std::to_string(v) + " after the drain: ";
     if (v >= kVoqs) {
       if (occupancy || cells || held)
@@ -1174,18 +1195,7 @@ void Bench::check_voq_window() {
     if (!checker_.errors_expected() && static_cast<int>(occupancy) != occupancy_[v])
       fail("registers", where + "VOQ_OCC " + std::to_string(occupancy) + ", announced cells left " +
                             std::to_string(occupancy_[v]));
-    if (cells != occupancy) fail("registers", where + "VOQ_CELLS " + std::to_string(cells) + ", VOQ_OCC " +
-                                                  std::to_string(occupancy));
     if (held > 1) fail("registers", where + "VOQ_PAGES " + std::to_string(held) + " beyond its tail page");
-#ifdef LPS_ITM_MODEL
-    if (!candidates_.empty()) {
-      const itm::VoqState state = candidates_[0].model->voq(v);
-      if (static_cast<int>(occupancy) != state.occupancy || static_cast<int>(held) != state.pages)
-        fail("registers", where + "VOQ_OCC and VOQ_PAGES " + std::to_string(occupancy) + " and " +
-                              std::to_string(held) + ", model " + std::to_string(state.occupancy) + " and " +
-                              std::to_string(state.pages));
-    }
-#endif
   }
   const long free = (reg_read(kStatus, false) >> 16) & 0x7FFF;
   if (free + pages != pages_)
@@ -1248,6 +1258,19 @@ void Bench::finish() {
   check_irq();
   if (drained()) check_voq_window();
 
+#ifdef LPS_ITM_MODEL
+  // the reads above go to the model as well
+  if (model_on() && !candidates_.empty()) {
+    try {
+      candidates_[0].model->advance(static_cast<uint64_t>(cycle_ > 0 ? cycle_ - 1 : 0));
+      candidates_[0].model->finish();
+    } catch (const std::exception& error) {
+      fail("model", std::string("card model stopped: ") + error.what());
+    }
+    model_report();
+  }
+#endif
+
   // packets against the cells that left
   for (const std::string& text : checker_.errors()) fail("cells", text);
   const std::vector<Packet> missing = checker_.undelivered();
@@ -1261,14 +1284,14 @@ void Bench::finish() {
       admitted = verdict == itm::VERDICT_ADMIT || verdict == itm::VERDICT_PENDING;
     }
 #endif
-    if (admitted && !checker_.errors_expected()) {
+    if (admitted && !checker_.errors_expected() && !spec_.stranded) {
       if (++dropped <= 5)
         fail("packets", "packet " + std::to_string(packet.id) + " to VOQ " + std::to_string(packet.voq()) + " of " +
                             std::to_string(packet.length) + " bytes taken in slot " + std::to_string(packet.start_slot) +
                             " never left the card");
     }
   }
-  if (!checker_.errors_expected() && static_cast<long>(missing.size()) != drops)
+  if (!checker_.errors_expected() && !spec_.stranded && static_cast<long>(missing.size()) != drops)
     fail("packets", std::to_string(missing.size()) + " packets never left the card, drop counters give " +
                         std::to_string(drops));
   const long taken = source_.packets_started() - packets_base_;
@@ -1310,7 +1333,10 @@ void Bench::finish() {
   if (spec_.core_reset_at >= 0) figure("packets lost at the core reset", std::to_string(packets_lost_));
   figure("payload use", fixed(use));
   figure("input held back", std::to_string(stats_.held) + " cycles, " + std::to_string(stats_.held_with_room) +
-                                " with room in the write buffer");
+                                " with room in the write buffer" +
+                                (stats_.first_held_with_room >= 0
+                                     ? ", first in card slot " + std::to_string(stats_.first_held_with_room / kPhases)
+                                     : std::string()));
   figure("cells written per slot", fixed(written_rate) + " in slots " + std::to_string(stats_.window_first) + " to " +
                                        std::to_string(stats_.window_last - 1));
   figure("cells departed per slot", fixed(departed_rate));
@@ -1318,6 +1344,9 @@ void Bench::finish() {
   figure("null cells phantom, late or bad", std::to_string(stats_.phantom) + ", " + std::to_string(late) +
                                                 " (" + std::to_string(stats_.discarded) + " cells discarded)");
   figure("losses of lock", std::to_string(stats_.lock_losses));
+  const long rtt_errors = scheduler_->counter(kCardPort, lps::EVENT_RTT_ERR) - rtt_errors_base_;
+  figure("card link downs and returns", std::to_string(card_link_downs_) + " and " + std::to_string(card_relinks_) +
+                                            ", " + std::to_string(rtt_errors) + " RTT errors");
   figure("slots with two cells", std::to_string(stats_.two_cell_slots));
   figure("two grants to one VOQ", std::to_string(stats_.double_grants) + " grant words");
   figure("record latency", "at most " + std::to_string(stats_.record_max) + " slots over " +
@@ -1349,6 +1378,11 @@ void Bench::finish() {
     else if (name == "drops") target(name, static_cast<double>(drops), false, spec.value);
     else if (name == "packets") target(name, static_cast<double>(checker_.packets_delivered()), true, spec.value);
     else if (name == "nulls") target(name, static_cast<double>(stats_.nulls), false, spec.value);
+    else if (name == "lockloss") target(name, static_cast<double>(stats_.lock_losses), true, spec.value);
+    else if (name == "relink") target(name, static_cast<double>(card_relinks_), true, spec.value);
+    else if (name == "relinkmax") target(name, static_cast<double>(card_relinks_), false, spec.value);
+    else if (name == "rtterr") target(name, static_cast<double>(rtt_errors), true, spec.value);
+    else if (name == "downs") target(name, static_cast<double>(card_link_downs_), true, spec.value);
   }
 }
 
@@ -1375,6 +1409,8 @@ bool Bench::run() {
     fail("bringup", "scheduler ports not up after " + std::to_string(kBringUpLimit) + " slots:" + down);
   }
   figure("links up at slot", std::to_string(grid_slot_));
+  figure("card link RTT", std::to_string(scheduler_->rtt(kCardPort)) + " slots, R " + std::to_string(spec_.rtt));
+  rtt_errors_base_ = scheduler_->counter(kCardPort, lps::EVENT_RTT_ERR);
 
   // traffic, then the drain
   traffic_start_ = grid_slot_ + 1;
@@ -1392,15 +1428,21 @@ bool Bench::run() {
       faults.stale_age = fault.length;
     }
     if (fault.kind == "loss") faults.losses.push_back({fault.at, fault.at + fault.length - 1});
+    if (fault.kind == "slip") slip_at_ = fault.at;
   }
   stats_.r_busy_start = dram_.r_busy_cycles();
   stats_.cycle_start = cycle_;
   generating_ = !stop_ && links_up_;
   const long apb_reset_slot = spec_.apb_reset_at >= 0 ? traffic_start_ + spec_.apb_reset_at : traffic_end_;
   const long core_reset_slot = spec_.core_reset_at >= 0 ? traffic_start_ + spec_.core_reset_at : traffic_end_;
+  size_t next_write = 0;
   for (const long until : {std::min(apb_reset_slot, core_reset_slot), std::max(apb_reset_slot, core_reset_slot),
                            traffic_end_}) {
     while (generating_ && !stop_ && grid_slot_ < until) {
+      for (; next_write < spec_.traffic_writes.size() &&
+             grid_slot_ >= traffic_start_ + spec_.traffic_writes[next_write].first;
+           ++next_write)
+        reg_write(spec_.traffic_writes[next_write].second.address, spec_.traffic_writes[next_write].second.data);
       if (!spec_.watches.empty()) watch_read();
       else run_slots(1);
     }

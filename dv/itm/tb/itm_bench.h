@@ -219,10 +219,19 @@ class Bench {
   uint64_t next_cell_id_ = 0;
   bool links_up_ = false;
 
+  // card port link after the bring-up
+  long slip_at_ = -1;                      // traffic slot from which grant words come a slot later
+  tb::LinkWord slip_held_;
+  int card_link_state_ = -1;
+  long card_link_downs_ = 0;
+  long card_relinks_ = 0;
+  long rtt_errors_base_ = 0;
+
   // measurement
   struct Stats {
     long held = 0;                // valid && !ready
     long held_with_room = 0;      // and the write buffer had room, outside the start-beat hold
+    long first_held_with_room = -1;
     long last_start = -100;
     long window_first = -1;
     long window_last = -1;

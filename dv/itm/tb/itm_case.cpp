@@ -40,11 +40,15 @@ const std::map<std::string, uint32_t> kReadable = {
     {"CNT_GRANT_MISSING", 0x138},
     {"CNT_LOCK_LOST", 0x13C},
     {"CNT_DRAM_WRITE_ERR", 0x140},
-    {"CNT_DRAM_READ_ERR", 0x144}};
+    {"CNT_DRAM_READ_ERR", 0x144},
+    {"VOQ_OCC", 0x038},
+    {"VOQ_CELLS", 0x03C},
+    {"VOQ_PAGES", 0x040}};
 
 const std::set<std::string> kTargets = {"use",     "held",   "cellrate", "late",   "phantom",
                                         "readerr", "record", "departs",  "double", "drops",
-                                        "packets", "nulls"};
+                                        "packets", "nulls",  "lockloss", "relink",
+                                        "relinkmax", "rtterr", "downs"};
 
 const std::map<std::string, Channel> kChannels = {
     {"aw", kAw}, {"w", kW}, {"b", kB}, {"ar", kAr}, {"r", kR}};
@@ -153,6 +157,9 @@ CaseSpec load_case(const std::string& path) {
       if (fault.kind == "loss") {
         fault.at = line.integer();
         fault.length = line.integer();
+      } else if (fault.kind == "slip") {
+        fault.at = line.integer();
+        if (!fault.grant) line.fail("slip applies to the grant direction");
       } else if (fault.kind == "corrupt" || fault.kind == "drop" || fault.kind == "duplicate") {
         fault.rate = line.probability();
       } else if (fault.kind == "stale") {
@@ -188,10 +195,17 @@ CaseSpec load_case(const std::string& path) {
           spec.sizes.push_back(kSizeMix);
           continue;
         }
-        Line value{line.where, std::istringstream(size)};
+        // a range such as 129..256 adds every length in it
+        const size_t dots = size.find("..");
+        Line value{line.where, std::istringstream(dots == std::string::npos ? size : size.substr(0, dots))};
         const long bytes = value.integer();
-        if (bytes < 1 || bytes > 16383) line.fail("size outside 1 to 16,383");
-        spec.sizes.push_back(static_cast<int>(bytes));
+        long upto = bytes;
+        if (dots != std::string::npos) {
+          Line high{line.where, std::istringstream(size.substr(dots + 2))};
+          upto = high.integer();
+        }
+        if (bytes < 1 || upto > 16383 || upto < bytes) line.fail("size outside 1 to 16,383");
+        for (long length = bytes; length <= upto; ++length) spec.sizes.push_back(static_cast<int>(length));
       }
       if (spec.sizes.empty()) line.fail("no size");
     } else if (key == "classes") {
@@ -249,6 +263,12 @@ CaseSpec load_case(const std::string& path) {
       const auto entry = kRegisters.find(name);
       if (entry == kRegisters.end()) line.fail("unknown register " + name);
       spec.writes.push_back({entry->second, static_cast<uint32_t>(line.integer())});
+    } else if (key == "write") {
+      const long slot = line.integer();
+      const std::string name = line.word();
+      if (name != "BUCKET") line.fail("only BUCKET is written during traffic");
+      if (!spec.traffic_writes.empty() && slot < spec.traffic_writes.back().first) line.fail("writes out of slot order");
+      spec.traffic_writes.push_back({slot, {kRegisters.at(name), static_cast<uint32_t>(line.integer())}});
     } else if (key == "refuse") {
       const std::string name = line.word();
       const auto entry = kRegisters.find(name);
@@ -295,6 +315,10 @@ CaseSpec load_case(const std::string& path) {
         if (entry == kReadable.end()) line.fail("register " + name + " cannot be watched");
         spec.watches.push_back(entry->second);
       }
+    } else if (key == "stranded") {
+      const std::string mode = line.word();
+      if (mode != "on" && mode != "off") line.fail("stranded is on or off");
+      spec.stranded = mode == "on";
     } else if (key == "walkreads") {
       const std::string mode = line.word();
       if (mode != "on" && mode != "off") line.fail("walkreads is on or off");

@@ -73,9 +73,9 @@ struct TargetSpec {
 // Faults on the card's control link, as the scheduler testbench applies them
 struct FaultSpec {
   bool grant = true;              // grant direction, else ingress
-  std::string kind;               // corrupt, drop, duplicate, stale or loss
+  std::string kind;               // corrupt, drop, duplicate, stale, loss or slip
   double rate = 0.0;
-  long at = 0;                    // traffic slot of a loss run
+  long at = 0;                    // traffic slot of a loss run or of the slip
   long length = 0;                // loss run length or stale age
 };
 
@@ -124,6 +124,7 @@ struct CaseSpec {
   uint64_t dram_base = 0x0012340000ull;
   std::vector<RegisterWrite> writes;
   std::vector<RegisterWrite> refused;  // written after CTRL.enable, pslverr expected
+  std::vector<std::pair<long, RegisterWrite>> traffic_writes;  // BUCKET at a traffic slot
 
   uint64_t pclk_half = 5000;      // ps, 100 MHz
   long apb_reset_at = -1;         // traffic slot of an APB reset alone
@@ -135,7 +136,8 @@ struct CaseSpec {
   long watchdog = 2000;           // slots without progress before a failure
   bool model = true;              // compare with the card reference model
   bool reset_pins = false;        // outputs at the core reset boundary checked
-  bool walk_reads = false;        // STATUS reads of the free list walk checked
+  bool walk_reads = false;        // STATUS read every slot of the free list walk
+  bool stranded = false;          // the card link stays down, so packets stay in the card
   std::vector<uint32_t> watches;  // registers read in turn during traffic and the drain
   std::vector<TargetSpec> targets;
 };
