@@ -241,7 +241,8 @@ with fewer than 5 free payload bytes is closed.
 4.4 Worked example
 ------------------
 
-Two packets of 100 and 200 bytes to an empty VOQ give the cells of the
+Two packets of 100 and 200 bytes to an empty VOQ, with no token in the
+close-rate bucket at the end of the first packet, give the cells of the
 following table. The first cell closes as full inside the second packet, and
 the second cell is closed later by the flush sweep.
 
