@@ -175,7 +175,6 @@ module lps_itm_pack
   logic                               new_cell;
   logic             [     FILL_W-1:0] seg_off;
   logic             [     FILL_W-1:0] data_at;
-  logic             [     FILL_W-1:0] seg_len;
   logic                               seg_first;
   logic             [  PKT_LEN_W-1:0] length;
   logic             [PKT_CELLS_W-1:0] cells;
@@ -184,8 +183,13 @@ module lps_itm_pack
   logic             [     SLOT_W-1:0] opened_in;
   logic             [PKT_CELLS_W-1:0] opens_in;
   logic             [     FILL_W-1:0] bytes;
+  logic             [     FILL_W-1:0] fill_base;
+  logic             [     FILL_W-1:0] lead;
+  logic             [     FILL_W-1:0] lead_full;
+  logic             [     FILL_W-1:0] lead_over;
+  logic             [     FILL_W-1:0] seg_room;
+  logic             [     FILL_W-1:0] seg_grow;
   logic             [       FILL_W:0] reach;
-  logic             [     FILL_W-1:0] room;
   logic                               spill;
   logic             [     FILL_W-1:0] next_bytes;
   logic             [     FILL_W-1:0] first_fill;
@@ -220,7 +224,10 @@ module lps_itm_pack
       new_cell  = !start_open;
       seg_off   = start_open ? voq_fill[start_voq] : '0;
       data_at   = seg_off + SEG_HDR;
-      seg_len   = '0;
+      fill_base = seg_off;
+      lead      = bytes + SEG_HDR;
+      seg_room  = PAYLOAD_END - SEG_HDR - seg_off;
+      seg_grow  = bytes;
       seg_first = 1'b1;
       length    = pack_beat.length;
       cells     = pack_beat.cells;
@@ -234,7 +241,10 @@ module lps_itm_pack
       new_cell  = 1'b0;
       seg_off   = cur_seg_off;
       data_at   = cur_fill;
-      seg_len   = cur_seg_len;
+      fill_base = cur_fill;
+      lead      = bytes;
+      seg_room  = cur_seg_len + (PAYLOAD_END - cur_fill);
+      seg_grow  = cur_seg_len + bytes;
       seg_first = cur_seg_first;
       length    = cur_length;
       cells     = cur_cells;
@@ -247,16 +257,18 @@ module lps_itm_pack
 
   // A segment that fills the cell stays open until the next byte arrives, so
   // that a packet trimmed at the cell end still gets last and abort there.
-  // Every result below is taken from one sum to keep the plan shallow.
+  // The fill read is added once. The constants are taken off the beat's own
+  // bytes beside it, so every result after a spill is a parallel sum.
   assign bytes = FILL_W'(pack_beat.bytes);
-  assign reach = {1'b0, data_at} + {1'b0, bytes};
-  assign room = PAYLOAD_END - data_at;
+  assign lead_full = lead - (PAYLOAD_END - SEG_HDR);
+  assign lead_over = lead - PAYLOAD_END;
+  assign reach = {1'b0, fill_base} + {1'b0, lead};
   assign spill = reach > {1'b0, PAYLOAD_END};
 
-  assign next_bytes = spill ? FILL_W'(reach - {1'b0, PAYLOAD_END}) : '0;
+  assign next_bytes = spill ? fill_base + lead_over : '0;
   assign first_fill = spill ? PAYLOAD_END : reach[FILL_W-1:0];
-  assign fill_after = spill ? FILL_W'(reach - {1'b0, PAYLOAD_END - SEG_HDR}) : reach[FILL_W-1:0];
-  assign first_seg_len = spill ? seg_len + room : seg_len + bytes;
+  assign fill_after = spill ? fill_base + lead_full : reach[FILL_W-1:0];
+  assign first_seg_len = spill ? seg_room : seg_grow;
   assign opens_after = opens_in + PKT_CELLS_W'(new_cell) + PKT_CELLS_W'(spill);
 
   // Sums that do not depend on the fill are formed beside the plan, and the
@@ -370,7 +382,7 @@ module lps_itm_pack
     op_load_zero      = 1'b0;
     op_first_lo       = PAYLOAD_POS + POS_W'(data_at);
     op_first_hi       = PAYLOAD_POS + POS_W'(first_fill);
-    op_next_rotate    = 6'(HDR_BYTES + SEG_HDR_BYTES) - room[5:0];
+    op_next_rotate    = 6'(data_at) - 6'(PAYLOAD_BYTES - HDR_BYTES - SEG_HDR_BYTES);
     op_seg_valid      = spill || pack_beat.eop;
     op_next_seg_valid = spill && pack_beat.eop;
     op_close          = spill || end_close;

@@ -60,9 +60,15 @@ module lps_itm_qm
   localparam int unsigned CLOSE_W = $clog2(CLOSE_DEPTH);
   localparam int unsigned SHARE_W = PAGES_W + ALPHA_MAX;  // F x 2^a
   localparam int unsigned DELTA_W = PKT_CELLS_W + 2;  // signed change of C_v in one cycle
+  localparam int unsigned SLACK_W = SHARE_W + 2;
+  localparam int unsigned CAP_W = CELLS_W + 2;
+  localparam int unsigned FREE_W = PAGES_W + 2;
   localparam int unsigned REL_W = $clog2(G + 1);
   localparam int unsigned STEP_W = 3;  // signed step of a held or page count
   localparam logic [CELL_IDX_W-1:0] LAST_INDEX = CELL_IDX_W'(PAGE_CELLS - 1);
+
+  typedef logic [PKT_CELLS_W-1:0] pkt_cells_t;
+  typedef logic [PKT_PAGES_W-1:0] pkt_pages_t;
 
   if (V != 1 << IDX_W || IDX_W > VOQ_W) begin : g_bad_voqs
     $error("lps_itm_qm: the VOQ count must be a power of two");
@@ -116,8 +122,11 @@ module lps_itm_qm
   logic         [  PAGES_W:0]                 need_q;
   logic         [ALPHA_W-1:0]                 alpha_q;
   logic         [CELLS_W-1:0]                 claim_q;
-  logic         [  CELLS_W:0]                 claim_after;
   logic         [SHARE_W-1:0]                 share;
+  logic         [SHARE_W-1:0]                 share_ret;
+  logic         [SLACK_W-1:0]                 share_slack;
+  logic         [  CAP_W-1:0]                 cap_slack;
+  logic         [ FREE_W-1:0]                 reserve_slack;
   logic         [PAGES_W-1:0]                 avail;
   logic         [PAGES_W-1:0]                 free_count;
   logic                                       fits_reserve;
@@ -126,6 +135,27 @@ module lps_itm_qm
   logic                                       admit;
 
   logic         [CLASS_W-1:0]                 req_class;
+
+  // Packed ends reach the counts a cycle late, to keep the packer's plan off
+  // the claim read. An end registered in the answer cycle belongs to the
+  // packet before the request and is taken off the claim read for it.
+  logic                                       end_q;
+  logic         [  IDX_W-1:0]                 end_idx;
+  pkt_cells_t                                 end_cells_q;
+  pkt_cells_t                                 end_claim;
+  pkt_pages_t                                 end_ret;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_q       <= 1'b0;
+      end_idx     <= '0;
+      end_cells_q <= '0;
+    end else begin
+      end_q       <= pack_evt.end_valid;
+      end_idx     <= pack_evt.end_voq[IDX_W-1:0];
+      end_cells_q <= pack_evt.end_cells;
+    end
+  end
 
   assign req_class = adm_req.voq[CLASS_W-1:0];
 
@@ -146,15 +176,21 @@ module lps_itm_qm
     end
   end
 
-  // The claim is read in the request cycle with the changes of that cycle, so
-  // pack events and releases up to the request are counted. An admission
-  // answered in the request cycle itself is not.
-  assign claim_after  = {1'b0, claim_q} + (CELLS_W + 1)'(req_q.cells);
-  assign share        = SHARE_W'(avail) << alpha_q;
-  assign fits_reserve = {1'b0, avail} >= need_q;
-  assign fits_cap     = !room_q[CELLS_W] && claim_q <= room_q[CELLS_W-1:0];
-  assign fits_share   = SHARE_W'(claim_after) <= share;
-  assign admit        = req_q.valid && fits_reserve && fits_cap && fits_share;
+  // The claim is read in the request cycle with the changes of that cycle. An
+  // admission answered in the request cycle itself is not counted.
+  // Each rule is one signed sum of every term, to keep the late end off a
+  // chain of adders.
+  assign end_claim = end_q && end_idx == adm_idx ? end_cells_q : '0;
+  assign share = SHARE_W'(avail) << alpha_q;
+  assign share_ret = SHARE_W'(end_ret) << alpha_q;
+  assign reserve_slack = FREE_W'(avail) + FREE_W'(end_ret) - FREE_W'(need_q);
+  assign cap_slack = CAP_W'(room_q[CELLS_W-1:0]) + CAP_W'(end_claim) - CAP_W'(claim_q);
+  assign share_slack   = SLACK_W'(share) + SLACK_W'(share_ret) + SLACK_W'(end_claim) -
+                         SLACK_W'(claim_q) - SLACK_W'(req_q.cells);
+  assign fits_reserve = !reserve_slack[FREE_W-1];
+  assign fits_cap = !room_q[CELLS_W] && !cap_slack[CAP_W-1];
+  assign fits_share = !share_slack[SLACK_W-1];
+  assign admit = req_q.valid && fits_reserve && fits_cap && fits_share;
 
   // The admitted VOQ takes its claim in the answer cycle from one shared adder,
   // with its other changes of the cycle folded in.
@@ -184,9 +220,11 @@ module lps_itm_qm
   // a cell opening at index 0 takes a page out of the reservation
   assign open_take  = pack_evt.open_valid && cursor[open_idx] == '0;
 
-  // An open or end in the answer cycle already belongs to the new packet.
+  // An open in the answer cycle already belongs to the new packet, and a
+  // registered end to the one before it.
   assign pages_base = admit ? req_q.pages : pkt_pages;
   assign taken_now  = (admit ? '0 : pkt_taken) + PKT_PAGES_W'(open_take);
+  assign end_ret    = end_q ? pkt_pages - pkt_taken : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,13 +240,10 @@ module lps_itm_qm
   // Page counts
   // ===========================================================================
 
-  logic [      REL_W-1:0] pages_returned;
-  logic                   build_done;
-  logic [    PAGES_W-1:0] avail_kept;
-  logic [    PAGES_W-1:0] avail_admitted;
-  logic [PKT_PAGES_W-1:0] ret_kept;
-  logic [    PAGES_W-1:0] end_kept;
-  logic [    PAGES_W-1:0] end_admitted;
+  logic [  REL_W-1:0] pages_returned;
+  logic               build_done;
+  logic [PAGES_W-1:0] avail_kept;
+  logic [PAGES_W-1:0] avail_admitted;
 
   always_comb begin
     pages_returned = '0;
@@ -218,13 +253,9 @@ module lps_itm_qm
   end
 
   // Both outcomes of the request are summed ahead and the late admit only
-  // selects, to keep the compare off the adder. An end in the answer cycle
-  // returns p less the page its open took.
-  assign ret_kept = pkt_pages - pkt_taken - PKT_PAGES_W'(open_take);
-  assign end_kept = pack_evt.end_valid ? PAGES_W'(ret_kept) : '0;
-  assign end_admitted = pack_evt.end_valid ? PAGES_W'(open_take) : PAGES_W'(req_q.pages);
-  assign avail_kept = avail + PAGES_W'(pages_returned) + end_kept;
-  assign avail_admitted = avail + PAGES_W'(pages_returned) - end_admitted;
+  // selects, to keep the compare off the adder.
+  assign avail_kept = avail + PAGES_W'(pages_returned) + PAGES_W'(end_ret);
+  assign avail_admitted = avail_kept - PAGES_W'(req_q.pages);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,8 +449,8 @@ module lps_itm_qm
   always_comb begin
     for (int v = 0; v < V; v++) begin
       cells_delta[v] = '0;
-      if (pack_evt.end_valid && pack_evt.end_voq == VOQ_W'(v)) begin
-        cells_delta[v] = cells_delta[v] - DELTA_W'(pack_evt.end_cells);
+      if (end_q && end_idx == IDX_W'(v)) begin
+        cells_delta[v] = cells_delta[v] - DELTA_W'(end_cells_q);
       end
       for (int g = 0; g < G; g++) begin
         if (release_cell[g].valid && release_cell[g].voq == VOQ_W'(v)) begin
@@ -586,7 +617,10 @@ module lps_itm_qm
   assert property (avail <= free_count);
 
   a_end_pages :
-  assert property (pack_evt.end_valid |-> taken_now <= pages_base);
+  assert property (end_q |-> pkt_taken <= pkt_pages);
+
+  a_end_before_open :
+  assert property (end_q && open_take |-> admit);
 
   a_alpha_range :
   assert property (req_q.valid |-> alpha_q <= ALPHA_W'(ALPHA_MAX));

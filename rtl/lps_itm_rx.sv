@@ -39,8 +39,7 @@ module lps_itm_rx
   // Constants
   // ===========================================================================
 
-  localparam int unsigned DEPTH = 8;
-  localparam int unsigned INDEX_W = $clog2(DEPTH);
+  localparam int unsigned DEPTH = 3;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
   localparam int unsigned QUEUE_DEPTH = DEPTH - 1;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
@@ -58,38 +57,65 @@ module lps_itm_rx
     OUT_DISCARD
   } out_state_e;
 
-  typedef struct packed {
-    logic [VOQ_W-1:0] voq;
-    logic [PKT_LEN_W-1:0] length;
-  } meta_entry_t;
+  // ===========================================================================
+  // Cell and page claim
+  // ===========================================================================
+
+  // Same result as lps_itm_pkt_cells, formed from one row of threshold
+  // compares, because it is on the path from the input port to qm.
+  function automatic logic [PKT_CELLS_W-1:0] claim_cells(input logic [PKT_LEN_W-1:0] length);
+    logic [PKT_CELLS_MAX:0] above;
+    logic [PKT_CELLS_W-1:0] cells;
+    for (int k = 0; k < PKT_CELLS_MAX; k++) above[k] = 32'(length) > k * SEG_DATA_MAX;
+    above[PKT_CELLS_MAX] = 1'b0;
+    cells = '0;
+    for (int c = 1; c <= PKT_CELLS_MAX; c++) begin
+      if (above[c-1] && !above[c]) cells = cells | PKT_CELLS_W'(c);
+    end
+    return cells;
+  endfunction
 
   // ===========================================================================
   // Input checks
   // ===========================================================================
 
-  in_state_e                 in_state;
-  logic                      running;
-  logic      [          1:0] start_age;
-  logic                      take;
-  logic                      start;
-  logic                      meta_bad;
-  logic                      not_ready;
-  logic                      keep_start;
-  logic                      push;
-  logic                      pop;
-  logic      [  COUNT_W-1:0] beat_count;
+  in_state_e                   in_state;
+  logic                        running;
+  logic      [            1:0] start_age;
+  logic                        take;
+  logic                        start;
+  logic                        meta_bad;
+  logic                        not_ready;
+  logic                        keep_start;
+  logic                        push;
+  logic                        pop;
+  logic                        handed;
+  logic                        body_handed;
+  logic                        pop_early;
+  logic                        answering;
+  logic                        flow_room;
+  logic                        owed;
+  logic                        start_clear;
+  logic      [    COUNT_W-1:0] beat_count;
+  logic      [      VOQ_W-1:0] start_voq;
+  logic      [PKT_CELLS_W-1:0] start_cells;
 
-  logic      [    VOQ_W-1:0] pkt_voq;
-  logic      [PKT_LEN_W-1:0] pkt_length;
-  logic      [PKT_LEN_W-1:0] remaining;
-  logic                      overrun;
+  logic      [      VOQ_W-1:0] pkt_voq;
+  logic      [  PKT_LEN_W-1:0] pkt_length;
+  logic      [  PKT_LEN_W-1:0] remaining;
+  logic                        overrun;
 
-  // A start beat is held off for two cycles after the one before it, and only
-  // while no packet is open, so that body beats are never stalled by it. A
-  // full queue takes a beat in the cycle its head leaves, so the input loses
-  // no cycle when the packer resumes.
-  assign pkt_ready = running && !(in_state == IN_IDLE && start_age != 2'd2) &&
-                     (in_state == IN_DROP || beat_count < COUNT_W'(DEPTH) || pop);
+  // A start beat is taken only once every beat of the packet before it has
+  // left for the packer, so that its admission is decided in the next cycle
+  // against that packet's end. Body beats are held while the packer is, so
+  // no backlog is left to hold the next start beat once the write buffer has
+  // room again. The answer of qm is kept off pkt_ready, so the end beat of a
+  // one-beat packet and the beat behind a start beat waiting for its answer
+  // are judged without it.
+  assign start_clear = !owed || body_handed;
+  assign pkt_ready = running &&
+                     (in_state == IN_IDLE ? start_age == 2'd2 && start_clear :
+                      in_state == IN_DROP || flow_room);
 
   assign take = pkt_valid && pkt_ready;
   assign start = take && in_state == IN_IDLE && pkt_beat.sop;
@@ -101,10 +127,14 @@ module lps_itm_rx
   assign keep_start = start && !meta_bad && !not_ready;
   assign push = keep_start || (take && in_state == IN_KEEP);
 
+  assign start_voq = {pkt_beat.meta.out_port, pkt_beat.meta.tclass};
+  assign start_cells = claim_cells(pkt_beat.meta.length);
+
   // ===========================================================================
   // Byte count and trimming
   // ===========================================================================
 
+  logic                 at_start;
   logic [  BYTES_W-1:0] beat_bytes;
   logic [PKT_LEN_W-1:0] remaining_in;
   logic [  BYTES_W-1:0] keep_bytes;
@@ -112,8 +142,11 @@ module lps_itm_rx
   logic [PKT_LEN_W-1:0] remaining_next;
   logic                 beat_aborted;
 
+  // The beat is read as a start beat from the state alone, so that pkt_ready
+  // only enables the results below.
+  assign at_start     = in_state == IN_IDLE;
   assign beat_bytes   = pkt_beat.eop ? FULL_BEAT - BYTES_W'(pkt_beat.empty) : FULL_BEAT;
-  assign remaining_in = keep_start ? pkt_beat.meta.length : remaining;
+  assign remaining_in = at_start ? pkt_beat.meta.length : remaining;
 
   always_comb begin
     if (PKT_LEN_W'(beat_bytes) > remaining_in) begin
@@ -121,7 +154,7 @@ module lps_itm_rx
       overrun_next = 1'b1;
     end else begin
       keep_bytes   = beat_bytes;
-      overrun_next = !keep_start && overrun;
+      overrun_next = !at_start && overrun;
     end
   end
 
@@ -137,6 +170,7 @@ module lps_itm_rx
       running        <= 1'b0;
       in_state       <= IN_IDLE;
       start_age      <= 2'd2;
+      owed           <= 1'b0;
       pkt_voq        <= '0;
       pkt_length     <= '0;
       remaining      <= '0;
@@ -147,12 +181,13 @@ module lps_itm_rx
       running        <= 1'b1;
       drop_meta      <= start && meta_bad;
       drop_not_ready <= start && !meta_bad && not_ready;
+      owed           <= (owed && !handed) || keep_start;
 
       if (start) start_age <= '0;
       else if (start_age != 2'd2) start_age <= start_age + 1'b1;
 
       if (keep_start) begin
-        pkt_voq    <= {pkt_beat.meta.out_port, pkt_beat.meta.tclass};
+        pkt_voq    <= start_voq;
         pkt_length <= pkt_beat.meta.length;
       end
 
@@ -192,12 +227,12 @@ module lps_itm_rx
   always_comb begin
     arriving         = '0;
     arriving.data    = pkt_beat.data;
-    arriving.sop     = keep_start;
+    arriving.sop     = at_start;
     arriving.eop     = pkt_beat.eop;
     arriving.bytes   = keep_bytes;
     arriving.aborted = beat_aborted;
-    arriving.voq     = keep_start ? {pkt_beat.meta.out_port, pkt_beat.meta.tclass} : pkt_voq;
-    arriving.length  = keep_start ? pkt_beat.meta.length : pkt_length;
+    arriving.voq     = at_start ? start_voq : pkt_voq;
+    arriving.length  = at_start ? pkt_beat.meta.length : pkt_length;
   end
 
   // The head of the queue sits in its own register, so that the beat to the
@@ -231,94 +266,38 @@ module lps_itm_rx
   // Admission requests
   // ===========================================================================
 
-  meta_entry_t                   meta_queue     [DEPTH];
-  meta_entry_t                   meta_head;
-  logic        [    INDEX_W-1:0] meta_rd;
-  logic        [    INDEX_W-1:0] meta_wr;
-  logic        [    COUNT_W-1:0] meta_count;
-  logic                          meta_pop;
+  logic                   decision_held;
+  logic                   decision_admit;
+  logic                   decision_ready;
+  logic                   decision_now;
+  logic [PKT_CELLS_W-1:0] decision_cells;
+  logic [PKT_PAGES_W-1:0] decision_pages;
+  logic                   consume;
 
-  logic                          req_valid;
-  logic        [      VOQ_W-1:0] req_voq;
-  logic        [PKT_CELLS_W-1:0] req_cells;
-  logic        [PKT_PAGES_W-1:0] req_pages;
-  logic        [PKT_CELLS_W-1:0] head_cells;
-  logic                          ask;
-  logic                          asked;
-
-  logic                          pkt_open;
-  logic                          end_taken;
-  logic                          decision_held;
-  logic                          decision_admit;
-  logic                          decision_ready;
-  logic                          decision_now;
-  logic        [PKT_CELLS_W-1:0] decision_cells;
-  logic        [PKT_PAGES_W-1:0] decision_pages;
-  logic                          consume;
-
-  assign meta_head = meta_queue[meta_rd];
-  assign head_cells = lps_itm_pkt_cells(meta_head.length);
-  assign meta_pop = meta_count != '0 && (!req_valid || ask);
-
-  // The packer reports the end of a packet in the cycle it takes the end
-  // beat, and qm applies that event before the request of the same cycle.
-  // The next request therefore goes out with the end beat, so the next start
-  // beat can follow it directly.
-  assign end_taken = pack_valid && pack_ready && pack_beat.eop;
-
-  assign decision_ready = decision_held || adm_rsp.valid;
-  assign decision_now = decision_held ? decision_admit : adm_rsp.admit;
-
-  // No request goes out in the answer cycle of the one before, because qm
-  // does not count an admission in the cycle it answers it.
-  assign ask = req_valid && !asked && (!pkt_open || end_taken) && (!decision_held || consume);
-
+  // The request leaves with the start beat. The packet before it has handed
+  // its end beat to the packer by then, and qm counts that end first.
   always_comb begin
     adm_req       = '0;
-    adm_req.valid = ask;
-    adm_req.voq   = req_voq;
-    adm_req.cells = req_cells;
-    adm_req.pages = req_pages;
+    adm_req.valid = keep_start;
+    adm_req.voq   = start_voq;
+    adm_req.cells = start_cells;
+    adm_req.pages = lps_itm_pkt_pages(start_cells);
   end
 
-  always_ff @(posedge clk) begin
-    if (keep_start) meta_queue[meta_wr] <= '{voq: arriving.voq, length: pkt_beat.meta.length};
-  end
+  assign decision_ready = decision_held || adm_rsp.valid;
+  assign decision_now   = decision_held ? decision_admit : adm_rsp.admit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meta_rd        <= '0;
-      meta_wr        <= '0;
-      meta_count     <= '0;
-      req_valid      <= 1'b0;
-      req_voq        <= '0;
-      req_cells      <= '0;
-      req_pages      <= '0;
-      asked          <= 1'b0;
-      pkt_open       <= 1'b0;
       decision_held  <= 1'b0;
       decision_admit <= 1'b0;
       decision_cells <= '0;
       decision_pages <= '0;
     end else begin
-      meta_rd    <= meta_rd + INDEX_W'(meta_pop);
-      meta_wr    <= meta_wr + INDEX_W'(keep_start);
-      meta_count <= meta_count + COUNT_W'(keep_start) - COUNT_W'(meta_pop);
-
-      if (!req_valid || ask) req_valid <= meta_count != '0;
-      if (meta_pop) begin
-        req_voq   <= meta_head.voq;
-        req_cells <= head_cells;
-        req_pages <= lps_itm_pkt_pages(head_cells);
+      if (keep_start) begin
+        decision_cells <= adm_req.cells;
+        decision_pages <= adm_req.pages;
       end
-
-      asked <= ask;
-      if (ask) begin
-        decision_cells <= req_cells;
-        decision_pages <= req_pages;
-      end
-
-      pkt_open <= (pkt_open || (adm_rsp.valid && adm_rsp.admit)) && !end_taken;
 
       if (consume) decision_held <= 1'b0;
       else if (adm_rsp.valid) decision_held <= 1'b1;
@@ -336,7 +315,6 @@ module lps_itm_rx
   out_state_e out_state;
   logic       head_start;
   logic       start_sent;
-
 
   // A start beat never follows a start beat directly, because the packer
   // writes the cell register of the previous VOQ back in that cycle.
@@ -362,6 +340,15 @@ module lps_itm_rx
       default:     pop = 1'b0;
     endcase
   end
+
+  assign handed = pop && head_beat.eop;
+  assign answering = head_valid && out_state == OUT_IDLE && !decision_held;
+  assign pop_early = head_valid && (out_state == OUT_DISCARD || (out_state == OUT_FORWARD && pack_ready) ||
+                                    (out_state == OUT_IDLE && decision_held && !start_sent &&
+                                     (!decision_admit || pack_ready)));
+  assign flow_room = beat_count == '0 || (beat_count < COUNT_W'(DEPTH) && (pop_early || answering));
+  assign body_handed = head_valid && head_beat.eop &&
+                       (out_state == OUT_DISCARD || (out_state == OUT_FORWARD && pack_ready));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,26 +381,32 @@ module lps_itm_rx
   a_queue_no_overflow :
   assert property (queue_push |-> queue_count < COUNT_W'(QUEUE_DEPTH) || queue_pop);
 
+  a_pop_foreseen :
+  assert property (pop_early |-> pop);
+
+  a_answer_due :
+  assert property (answering |-> adm_rsp.valid || !head_beat.sop);
+
   a_count_matches :
   assert property (beat_count == queue_count + COUNT_W'(head_valid));
 
-  a_meta_no_overflow :
-  assert property (keep_start |-> meta_count < COUNT_W'(DEPTH) || meta_pop);
+  a_start_alone :
+  assert property (keep_start |-> beat_count == '0 || (beat_count == COUNT_W'(1) && handed));
+
+  a_claim_cells :
+  assert property (keep_start |-> start_cells == lps_itm_pkt_cells(pkt_beat.meta.length));
 
   a_pack_stable :
   assert property (pack_valid && !pack_ready |=> pack_valid && $stable(pack_beat));
 
-  a_adm_req_pulse :
-  assert property (adm_req.valid |=> !adm_req.valid);
-
   a_adm_rsp_answers :
   assert property (adm_rsp.valid |-> $past(adm_req.valid));
 
-  a_one_packet_open :
-  assert property (adm_req.valid |-> !pkt_open || end_taken);
+  a_decided_in_time :
+  assert property (keep_start |=> adm_rsp.valid);
 
-  a_no_request_in_answer :
-  assert property (adm_rsp.valid |-> !adm_req.valid);
+  a_start_decided :
+  assert property (keep_start |=> head_valid && head_beat.sop);
 
   a_starts_apart :
   assert property (pack_valid && pack_ready && pack_beat.sop |=> !(pack_valid && pack_beat.sop));
