@@ -652,8 +652,9 @@ is given in the following table.
 =======  ============  ====  =======================================================
 Address  Register      Type  Fields (reset value)
 =======  ============  ====  =======================================================
-0x000    BUILD_ID      RO    As in the scheduler, bits 15:8 are 0x40 plus *G*, bits
-                             7:0 the outputs as two decimal digits
+0x000    BUILD_ID      RO    31:24 identifier 0x4C, 23:20 major version, 19:16
+                             minor version, 15:8 0x40 plus *G*, 7:0 the outputs
+                             as two decimal digits
 0x004    CTRL          RW    0 enable (0). Set only: a write of 0 while it is 1
                              completes with ``pslverr``
 0x008    STATUS        RO    0 ready, 1 building, 2 locked, 3 withholding,
@@ -679,6 +680,9 @@ Address  Register      Type  Fields (reset value)
 0x058    ADM_CLASS2    RW    As ADM_CLASS0
 0x05C    ADM_CLASS3    RW    As ADM_CLASS0
 =======  ============  ====  =======================================================
+
+This version of the card is 0.1, so BUILD_ID reads 0x4C014164 in ITM-IQ,
+0x4C014264 in ITM-CIOQ2, 0x4C014108 in itm_iq8 and 0x4C014208 in itm_cioq8.
 
 A VOQ_SEL that names an output at or above the build's outputs reads back as
 written, and VOQ_OCC, VOQ_CELLS and VOQ_PAGES then read zero.

@@ -10,11 +10,16 @@ package lps_itm_pkg;
   import lps_pkg::SEQ_W;
   import lps_pkg::COUNT_W;
   import lps_pkg::CRC_W;
-  import lps_pkg::RELEASE_ID;
+  import lps_pkg::BUILD_TAG;
 
   // ===========================================================================
   // Configuration
   // ===========================================================================
+
+  // the card is versioned apart from the scheduler
+  localparam logic [3:0] ITM_VERSION_MAJOR = 4'd0;
+  localparam logic [3:0] ITM_VERSION_MINOR = 4'd1;
+  localparam logic [15:0] ITM_RELEASE_ID = {BUILD_TAG, ITM_VERSION_MAJOR, ITM_VERSION_MINOR};
 
   typedef struct packed {
     int unsigned outputs;       // fabric outputs served, VOQs are outputs x classes
@@ -39,7 +44,7 @@ package lps_itm_pkg;
       wbuf_cells: 64,
       record_depth: 128,
       delay_rows: 64,
-      build_id: {RELEASE_ID, 16'h4164}
+      build_id: {ITM_RELEASE_ID, 16'h4164}
   };
 
   localparam lps_itm_cfg_t LPS_ITM_CFG_CIOQ2 = '{
@@ -52,7 +57,7 @@ package lps_itm_pkg;
       wbuf_cells: 64,
       record_depth: 128,
       delay_rows: 64,
-      build_id: {RELEASE_ID, 16'h4264}
+      build_id: {ITM_RELEASE_ID, 16'h4264}
   };
 
   // test configurations of the same RTL, not shipped
@@ -66,7 +71,7 @@ package lps_itm_pkg;
       wbuf_cells: 8,
       record_depth: 32,
       delay_rows: 64,
-      build_id: {RELEASE_ID, 16'h4108}
+      build_id: {ITM_RELEASE_ID, 16'h4108}
   };
 
   localparam lps_itm_cfg_t LPS_ITM_CFG_CIOQ8 = '{
@@ -79,7 +84,7 @@ package lps_itm_pkg;
       wbuf_cells: 8,
       record_depth: 32,
       delay_rows: 64,
-      build_id: {RELEASE_ID, 16'h4208}
+      build_id: {ITM_RELEASE_ID, 16'h4208}
   };
 
   // ===========================================================================
