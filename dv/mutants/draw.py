@@ -43,6 +43,8 @@ SKIP = re.compile(r"^\s*(//|assert|a_\w+:|assume|cover|`|import|module|endmodule
                   r"parameter|localparam|typedef)")
 # a generate loop bound moved past the array never builds
 GENERATE = re.compile(r"\bgenvar\b")
+# nor does a flipped configuration check, whose block stops the elaboration
+CHECK = re.compile(r"^\s*\$(error|fatal)\b")
 
 
 def unit_of(path, units=UNITS):
@@ -60,10 +62,13 @@ def candidates(units=UNITS):
         if unit is None:
             continue
         in_asserts = False
-        for number, text in enumerate(path.read_text().splitlines(), 1):
+        lines = path.read_text().splitlines()
+        for number, text in enumerate(lines, 1):
             if "ifndef SYNTHESIS" in text:
                 in_asserts = True
             if in_asserts or SKIP.match(text) or GENERATE.search(text):
+                continue
+            if number < len(lines) and CHECK.match(lines[number]):
                 continue
             code = text.split("//")[0]
             if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):

@@ -21,6 +21,7 @@ import difflib
 import os
 import pathlib
 import re
+import resource
 import shutil
 import subprocess
 import time
@@ -36,6 +37,9 @@ PROOF_FLOW = {"lps_credit": ["LPS_CFG_CIOQ8"]}
 PROOF_FLOW_DEFAULT = ["LPS_CFG_FORMAL"]
 PROOF_WIDE = {"lps_credit": []}
 PROOF_WIDE_DEFAULT = ["LPS_CFG_IQ8", "LPS_CFG_CIOQ8"]
+# The ITM has no formal configuration, so its rows are proved at 8 outputs.
+PROOF_FLOW_ITM = ["LPS_ITM_CFG_IQ8"]
+PROOF_WIDE_ITM = ["LPS_ITM_CFG_CIOQ8"]
 
 # commit whose RTL each draw read, by the first row id of the draw
 DRAWS = [(1, "f63e6de783593566c68d3444cd8022de8e5c9644"),
@@ -44,7 +48,9 @@ DRAWS = [(1, "f63e6de783593566c68d3444cd8022de8e5c9644"),
          (44, "53f34ebf2c826dd1a18f2363f61058528ebf9342"),
          (45, "91532a95826b0d89ced6fdcd9bdf6e1c3b7a53e6"),
          (46, "f6ca7d1128cc31d8e68e5d8acadfc6f200801f78"),
-         (47, "4a26d5b75d8c53f915cdd6ba5c2df5f032196e74")]
+         (47, "4a26d5b75d8c53f915cdd6ba5c2df5f032196e74"),
+         (65, "710d12fc7957bb42777c966139c8d7687a334211"),
+         (79, "c0c29f8a9f08ab322a907086dc014e29b8777ef1")]
 
 
 def draw_commit(row):
@@ -101,6 +107,11 @@ def case_build(case):
     return match.group(1)
 
 
+def case_bench(case):
+    """Build folder of the testbench that runs a case."""
+    return "itm_tb" if case.name.startswith("itm_") else "tb"
+
+
 def build_env(work):
     """Environment of a mutant build, with ccache where it is installed.
 
@@ -133,6 +144,9 @@ def run_unit(row, tree, work, minutes):
     # Verilator and compiler errors carry a column, assertion failures do not.
     # A warning stops Verilator too, and then it exits with a count.
     output = test.stdout + test.stderr
+    # A misspelt target fails make too, and must not count as a kill.
+    if "No rule to make target" in output:
+        return "no-test"
     if (re.search(r"^%Error[-\w]*: \S+:\d+:\d+:", output, re.MULTILINE) or ": error: " in output
             or "%Error: Exiting due to" in output):
         return "no-build"
@@ -141,15 +155,18 @@ def run_unit(row, tree, work, minutes):
 
 
 def proof_script(module, config, rtl):
-    files = " ".join(str(rtl / pathlib.Path(name).name) for name in proof_sources())
-    return (f"read_slang -D SYNTHESIS {files} --top {module} -G CFG=lps_pkg::{config}\n"
+    itm = config.startswith("LPS_ITM_")
+    package = "lps_itm_pkg" if itm else "lps_pkg"
+    listing = "rtl/lps_itm_cioq2.f" if itm else "rtl/lps_cioq2.f"
+    files = " ".join(str(rtl / pathlib.Path(name).name) for name in proof_sources(listing))
+    return (f"read_slang -D SYNTHESIS {files} --top {module} -G CFG={package}::{config}\n"
             f"prep -flatten -top {module}\n"
             "memory_map\n"
             "opt_clean\n")
 
 
-def proof_sources():
-    listed = (ROOT / "rtl/lps_cioq2.f").read_text().split()
+def proof_sources(listing):
+    listed = (ROOT / listing).read_text().split()
     return [name for name in listed if not name.endswith("_top.sv")]
 
 
@@ -191,10 +208,14 @@ def run(row, work, minutes, wide=False):
         return "line-gone"
 
     if row["test"] == "eqy":
-        configs = list(PROOF_FLOW.get(row["unit"], PROOF_FLOW_DEFAULT))
+        if row["unit"].startswith("lps_itm_"):
+            flow, extra = PROOF_FLOW_ITM, PROOF_WIDE_ITM
+        else:
+            flow = PROOF_FLOW.get(row["unit"], PROOF_FLOW_DEFAULT)
+            extra = PROOF_WIDE.get(row["unit"], PROOF_WIDE_DEFAULT)
+        configs = list(flow)
         if wide:
-            configs += [config for config in PROOF_WIDE.get(row["unit"], PROOF_WIDE_DEFAULT)
-                        if config not in configs]
+            configs += [config for config in extra if config not in configs]
         return prove(row, tree, configs, minutes)
 
     if row["test"].startswith("test-unit-"):
@@ -203,14 +224,13 @@ def run(row, work, minutes, wide=False):
     case = tree / "dv/tests/cases" / f"{row['test']}.case"
     if not case.exists():
         return "no-case"
-    build = case_build(case)
-    make = subprocess.run(make_command(tree, f"build/tb/{build}/Vtop"), capture_output=True,
-                          text=True, env=build_env(work))
+    binary = tree / "build" / case_bench(case) / case_build(case) / "Vtop"
+    make = subprocess.run(make_command(tree, binary.relative_to(tree).as_posix()),
+                          capture_output=True, text=True, env=build_env(work))
     (tree.parent / "build.log").write_text(make.stdout + make.stderr)
     if make.returncode != 0:
         return "no-build"
 
-    binary = tree / "build/tb" / build / "Vtop"
     try:
         test = subprocess.run([str(binary), "+verilator+rand+reset+2", f"+case={case}"],
                               capture_output=True, text=True, timeout=minutes * 60)
@@ -271,6 +291,10 @@ def main():
     proved = sum(result == "proved" for result in results.values())
     print(f"mutants: {killed} killed, {proved} proved equivalent, "
           f"{len(rows) - killed - proved - failed} known survivors, {failed} failed")
+
+    # CPU time of the builds, cases and proofs, every job included
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"mutants: {usage.ru_utime + usage.ru_stime:.0f} s CPU")
     raise SystemExit(0 if failed == 0 else 1)
 
 
