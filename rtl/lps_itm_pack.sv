@@ -138,7 +138,8 @@ module lps_itm_pack
   logic                               queue_pop;
   logic [    QUEUE_W-1:0]             queue_next;
   logic                               queue_room;
-  logic                               room_next;
+  logic                               pop_room;
+  logic [      QUEUE_W:0]             queue_after;
   logic                               op_next;
 
   logic                               cand_valid;
@@ -149,15 +150,17 @@ module lps_itm_pack
   logic                               may_close;
   logic [            1:0]             cand_held;
 
-  // A beat may close a cell two cycles later. The room for it is decided a
-  // cycle ahead, counting every beat of this cycle that can close a cell and
-  // no pop in the next cycle, so pack_ready leaves a flop. The third entry
-  // keeps a steady stream of closes from stalling while close_ready is high.
-  assign queue_pop  = close_valid && close_ready;
-  assign queue_next = queue_count + QUEUE_W'(push_valid) - QUEUE_W'(queue_pop);
-  assign room_next  = 32'(queue_next) + 32'(op_next) < QUEUE_DEPTH;
+  // A close decided in one cycle is pushed in the next. The room for it is
+  // registered a cycle ahead from the closes really taken, once without and
+  // once with a pop, and close_ready picks between the two. pack_ready then
+  // falls only while the queue is full and its head waits for the write
+  // buffer. The sweep uses the room without a pop, which keeps close_ready
+  // off the RAM address.
+  assign queue_pop   = close_valid && close_ready;
+  assign queue_next  = queue_count + QUEUE_W'(push_valid) - QUEUE_W'(queue_pop);
+  assign queue_after = {1'b0, queue_next} + (QUEUE_W + 1)'(op_next);
 
-  assign pack_ready = queue_room;
+  assign pack_ready  = queue_room || (pop_room && close_ready);
 
   // ===========================================================================
   // Beat plan
@@ -347,7 +350,7 @@ module lps_itm_pack
   assign sweep_close = cand_valid && cand_live && side_free && queue_room &&
                        token_ready && !(pkt_active && cur_voq == cand_voq) &&
                        (cand_held != '0 || !wb_valid);
-  assign op_next = (take && may_close) || sweep_close;
+  assign op_next = (take && (spill || end_close)) || sweep_close;
 
   assign cand_pop = cand_valid && (!cand_live || sweep_close);
   assign token_take = (take && early) || sweep_close;
@@ -422,6 +425,7 @@ module lps_itm_pack
     if (!rst_n) begin
       running         <= 1'b0;
       queue_room      <= 1'b0;
+      pop_room        <= 1'b0;
       pkt_active      <= 1'b0;
       cur_voq         <= '0;
       cur_reg         <= 1'b0;
@@ -444,7 +448,8 @@ module lps_itm_pack
       wb_voq          <= '0;
     end else begin
       running         <= 1'b1;
-      queue_room      <= running && room_next;
+      queue_room      <= running && 32'(queue_after) < QUEUE_DEPTH;
+      pop_room        <= running && 32'(queue_after) <= QUEUE_DEPTH;
       closed_last     <= cell_closed;
       closed_last_voq <= ADDR_W'(pack_evt.close_voq);
       wb_valid        <= take && sop && !hit_cur && reg_valid[cur_reg];
@@ -619,6 +624,9 @@ module lps_itm_pack
 
   a_pack_ready_low_in_reset :
   assert property (!running |-> !pack_ready);
+
+  a_ready_unless_full :
+  assert property ($past(running) && !pack_ready |-> queue_next == QUEUE_W'(QUEUE_DEPTH));
 `endif
 
 endmodule
