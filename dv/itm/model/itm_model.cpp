@@ -1143,15 +1143,19 @@ struct CardModel::Impl {
                " takes more tokens than the bucket had");
     early_slots.push_back({slot_of(earliest), slot});
     while (early_slots.size() > 320) early_slots.pop_front();
+    // Closes are matched to their writes out of write order, so a run ends
+    // at the latest write of its closes, not at the one just matched.
     uint64_t run = 0;
     uint64_t from = slot;
+    uint64_t to = slot;
     for (auto close = early_slots.rbegin(); close != early_slots.rend(); ++close) {
       ++run;
       from = std::min(from, close->first);
-      uint64_t limit = depth_at(from) + tokens_in(from, slot);
+      to = std::max(to, close->second);
+      uint64_t limit = depth_at(from) + tokens_in(from, to);
       if (run > limit) {
         expect(false, write_cycle, "run of " + std::to_string(run) + " early closes in slots " +
-                                       std::to_string(from) + " to " + std::to_string(slot) +
+                                       std::to_string(from) + " to " + std::to_string(to) +
                                        " exceeds the bucket (" + std::to_string(limit) + " tokens)");
         early_slots.clear();
         return;
