@@ -9,6 +9,7 @@
 set clk_period      2083
 set pclk_period     10000
 set port_share      0.3
+set port_hold       32
 set clock_ports     [get_ports -quiet {clk pclk}]
 set reset_ports     [get_ports -quiet {rst_n presetn}]
 set apb_inputs      [get_ports -quiet {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
@@ -65,20 +66,25 @@ if {!$slice} {
     set port
   }]
 
+  # Every port is driven or captured by a flop of a neighbouring unit on the
+  # same clock tree, so its minimum delay is the smallest clock-to-Q of the
+  # flops the flow maps to. In the RVT libraries that is DFFHQNx1_ASAP7_75t_R
+  # (CLK to QN) with 68.9 ps at SS (WC) and 32.2 ps at FF (BC). OpenSTA takes
+  # one port delay for all corners, so the BC figure is used at both.
   set clk_reference [port_reference clk]
 
   set_input_delay  -max [expr {$port_share * $clk_period}] -clock clk {*}$clk_reference $core_inputs
-  set_input_delay  -min 0                                  -clock clk {*}$clk_reference $core_inputs
+  set_input_delay  -min $port_hold                         -clock clk {*}$clk_reference $core_inputs
   set_output_delay -max [expr {$port_share * $clk_period}] -clock clk {*}$clk_reference $core_outputs
-  set_output_delay -min 0                                  -clock clk {*}$clk_reference $core_outputs
+  set_output_delay -min $port_hold                         -clock clk {*}$clk_reference $core_outputs
 
   if {[llength [get_ports -quiet pclk]] > 0} {
     set pclk_reference [port_reference pclk]
 
     set_input_delay  -max [expr {$port_share * $pclk_period}] -clock pclk {*}$pclk_reference $apb_inputs
-    set_input_delay  -min 0                                   -clock pclk {*}$pclk_reference $apb_inputs
+    set_input_delay  -min $port_hold                          -clock pclk {*}$pclk_reference $apb_inputs
     set_output_delay -max [expr {$port_share * $pclk_period}] -clock pclk {*}$pclk_reference $apb_outputs
-    set_output_delay -min 0                                   -clock pclk {*}$pclk_reference $apb_outputs
+    set_output_delay -min $port_hold                          -clock pclk {*}$pclk_reference $apb_outputs
   }
 
   set_input_delay  -max 0 -clock clk $reset_ports
