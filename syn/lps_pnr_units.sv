@@ -302,3 +302,137 @@ module lps_csr_iq8
   );
 
 endmodule
+
+// =============================================================================
+// Delay lines, IQ8
+// =============================================================================
+
+module lps_align_iq8
+  import lps_pkg::*;
+#(
+    localparam lps_cfg_t    CFG = LPS_CFG_IQ8,
+    localparam int unsigned P   = CFG.ports,
+    localparam int unsigned E   = CFG.engines
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic       [PHASE_W-1:0]        phase,
+    input  logic       [ SLOT_W-1:0]        slot,
+    input  lps_grant_t [      E-1:0][P-1:0] commit,
+    input  lps_xbar_t  [      E-1:0][P-1:0] commit_xbar,
+    input  logic       [      E-1:0]        commit_strobe,
+    input  lps_link_t  [      P-1:0]        link,
+    input  logic       [  RTT_W-1:0]        rtt_cfg,
+    output logic       [  RTT_W-1:0]        rtt_max,
+    output logic                            rtt_pending,
+    output lps_grant_t [      E-1:0][P-1:0] tx_rec,
+    output lps_grant_t [      E-1:0][P-1:0] cancelled,
+    output lps_xbar_t  [      E-1:0][P-1:0] xbar_cfg
+);
+
+  lps_align #(
+      .CFG    (CFG),
+      .grant_t(lps_grant_t)
+  ) u_align (
+      .*
+  );
+
+endmodule
+
+// =============================================================================
+// Delay lines, CIOQ8
+// =============================================================================
+
+module lps_align_cioq8
+  import lps_pkg::*;
+#(
+    localparam lps_cfg_t    CFG = LPS_CFG_CIOQ8,
+    localparam int unsigned P   = CFG.ports,
+    localparam int unsigned E   = CFG.engines
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic       [PHASE_W-1:0]        phase,
+    input  logic       [ SLOT_W-1:0]        slot,
+    input  lps_grant_t [      E-1:0][P-1:0] commit,
+    input  lps_xbar_t  [      E-1:0][P-1:0] commit_xbar,
+    input  logic       [      E-1:0]        commit_strobe,
+    input  lps_link_t  [      P-1:0]        link,
+    input  logic       [  RTT_W-1:0]        rtt_cfg,
+    output logic       [  RTT_W-1:0]        rtt_max,
+    output logic                            rtt_pending,
+    output lps_grant_t [      E-1:0][P-1:0] tx_rec,
+    output lps_grant_t [      E-1:0][P-1:0] cancelled,
+    output lps_xbar_t  [      E-1:0][P-1:0] xbar_cfg
+);
+
+  lps_align #(
+      .CFG    (CFG),
+      .grant_t(lps_grant_t)
+  ) u_align (
+      .*
+  );
+
+endmodule
+
+// =============================================================================
+// Grant words, IQ8
+// =============================================================================
+
+module lps_grant_tx_iq8
+  import lps_pkg::*;
+#(
+    localparam lps_cfg_t    CFG = LPS_CFG_IQ8,
+    localparam int unsigned P   = CFG.ports,
+    localparam int unsigned E   = CFG.engines
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic         [PHASE_W-1:0]             phase,
+    input  logic         [ SLOT_W-1:0]             slot,
+    input  lps_grant_t   [      E-1:0][     P-1:0] tx_rec,
+    input  lps_link_t    [      P-1:0]             link,
+    output logic         [      P-1:0]             tx_valid,
+    output logic         [      P-1:0][WORD_W-1:0] tx_word,
+    output lps_ring_wr_t [      P-1:0]             ring_wr
+);
+
+  lps_grant_tx #(
+      .CFG    (CFG),
+      .grant_t(lps_grant_t)
+  ) u_grant_tx (
+      .*
+  );
+
+endmodule
+
+// =============================================================================
+// Grant words, CIOQ8
+// =============================================================================
+
+module lps_grant_tx_cioq8
+  import lps_pkg::*;
+#(
+    localparam lps_cfg_t    CFG = LPS_CFG_CIOQ8,
+    localparam int unsigned P   = CFG.ports,
+    localparam int unsigned E   = CFG.engines
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic         [PHASE_W-1:0]             phase,
+    input  logic         [ SLOT_W-1:0]             slot,
+    input  lps_grant_t   [      E-1:0][     P-1:0] tx_rec,
+    input  lps_link_t    [      P-1:0]             link,
+    output logic         [      P-1:0]             tx_valid,
+    output logic         [      P-1:0][WORD_W-1:0] tx_word,
+    output lps_ring_wr_t [      P-1:0]             ring_wr
+);
+
+  lps_grant_tx #(
+      .CFG    (CFG),
+      .grant_t(lps_grant_t)
+  ) u_grant_tx (
+      .*
+  );
+
+endmodule
