@@ -146,13 +146,14 @@ def main():
         print("usage: pnr_report.py RUN_FOLDER...", file=sys.stderr)
         return 2
 
+    # Every run is read, so that one missing report does not hide another.
     runs = []
-    try:
-        for folder in sys.argv[1:]:
+    errors = []
+    for folder in sys.argv[1:]:
+        try:
             runs.append(read_run(Path(folder)))
-    except ReportError as error:
-        print(f"pnr_report: {error}", file=sys.stderr)
-        return 1
+        except ReportError as error:
+            errors.append(str(error))
 
     header = ("Unit", "Cells", "Macros", "Time", "Peak GB", "Unrouted", "DRC",
               "WC setup", "WC hold", "BC setup", "BC hold")
@@ -163,7 +164,9 @@ def main():
             run["unrouted"], run["drc"], run["WC_setup"], run["WC_hold"], run["BC_setup"],
             run["BC_hold"]))
 
-    failed = False
+    failed = bool(errors)
+    for error in errors:
+        print(f"pnr_report: {error}", file=sys.stderr)
     for run in runs:
         for miss in misses(run):
             print(f"{run['name']}: not met: {miss}", file=sys.stderr)
