@@ -14,15 +14,13 @@ PNR_SOURCES_SMALL   := $(PNR_SOURCES_FULL) $(abspath syn/lps_pnr_units.sv)
 # -----------------------------------------------------------------------------
 
 # IQ64 units that stay under about 40,000 cells, at full size
-PNR_FULL_UNITS      := grant_tx voq_bank align link_rx
+PNR_FULL_UNITS      := link_rx voq_bank
 
-# matrix units through the 8-port wrappers of lps_pnr_units.sv
+# matrix units and the delay lines through the 8-port wrappers of lps_pnr_units.sv
 PNR_SMALL_UNITS     := match_iq8 match_cioq8 req_iq8 req_cioq8 credit_iq8 credit_cioq8 \
-                       voq_image_iq8 csr_iq8
+                       voq_image_iq8 align_iq8 align_cioq8 grant_tx_iq8 grant_tx_cioq8 csr_iq8
 
-# lps_link_rx and lps_align go last, so that a parallel make starts them last
-PNR_UNITS           := $(filter-out link_rx align,$(PNR_FULL_UNITS)) $(PNR_SMALL_UNITS) \
-                       align link_rx
+PNR_UNITS           := $(PNR_FULL_UNITS) $(PNR_SMALL_UNITS)
 
 $(foreach unit,$(PNR_FULL_UNITS),$(eval PNR_SOURCES_$(unit) := $(PNR_SOURCES_FULL)))
 $(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_SOURCES_$(unit) := $(PNR_SOURCES_SMALL)))
@@ -33,19 +31,7 @@ $(foreach unit,$(PNR_UNITS),$(eval PNR_TOP_$(unit) := lps_$(unit)))
 # -----------------------------------------------------------------------------
 
 # flow variables given per unit on the flow command line
-
-# lps_grant_tx has 8,533 ports, and the pin placer needs about 830 um of
-# perimeter for them at its default spacing. The die is sized for the pins,
-# so the cells fill only about 7% of it.
-PNR_ARGS_grant_tx   := CORE_UTILIZATION= DIE_AREA="0 0 240 240" CORE_AREA="2 2 238 238"
-PNR_ARGS_voq_bank   :=
-PNR_ARGS_link_rx    :=
-
-# lps_align places 17 macros and has about 4,800 ports, so it gets a die with
-# room for both rather than one sized from the cell area. Its macros are
-# placed by pnr_align_macros.tcl.
-PNR_ARGS_align      := CORE_UTILIZATION= DIE_AREA="0 0 200 200" CORE_AREA="2 2 198 198" \
-                       MACRO_PLACEMENT_TCL=$(abspath syn/pnr_align_macros.tcl)
+PNR_MACROS          := MACRO_PLACEMENT_TCL=$(abspath syn/pnr_macros.tcl)
 
 # the 8-port units are small and port-heavy
 $(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_ARGS_$(unit) := CORE_UTILIZATION=30))
@@ -53,6 +39,11 @@ $(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_ARGS_$(unit) := CORE_UTILIZATION=30
 # lps_credit holds no flops in IQ configurations. Its 966 ports need about
 # 93 um of perimeter, which its 362 cells do not give at 30%.
 PNR_ARGS_credit_iq8 := CORE_UTILIZATION= DIE_AREA="0 0 40 40" CORE_AREA="2 2 38 38"
+
+# The delay lines get a die with room for a row of register files and a row
+# of single-port RAMs, placed by pnr_macros.tcl.
+PNR_ARGS_align_iq8  := CORE_UTILIZATION= DIE_AREA="0 0 120 120" CORE_AREA="2 2 118 118" $(PNR_MACROS)
+PNR_ARGS_align_cioq8 := $(PNR_ARGS_align_iq8)
 
 # -----------------------------------------------------------------------------
 # Flow
@@ -67,8 +58,15 @@ pnr_flow = cd $(PNR_DIR)/$(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-sta-,$(PNR_UNITS))
 
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-	$(MAKE) pnr-report
+# The units run one after the other, to keep the layout to one run on the
+# shared machine. A failed unit does not stop the others, and the summary
+# then fails on its missing report.
+pnr:
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-report && exit $$status
 
 pnr-report:
 	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_UNITS))
