@@ -17,10 +17,10 @@ PNR_SOURCES_SMALL   := $(PNR_SOURCES_FULL) $(abspath syn/lps_pnr_units.sv)
 PNR_FULL_UNITS      := link_rx voq_bank
 
 # matrix units and the delay lines through the 8-port wrappers of lps_pnr_units.sv
-PNR_SMALL_UNITS     := match_iq8 match_cioq8 req_iq8 req_cioq8 credit_iq8 credit_cioq8 \
-                       voq_image_iq8 align_iq8 align_cioq8 grant_tx_iq8 grant_tx_cioq8 csr_iq8
+PNR_SMALL_UNITS     := credit_cioq8 align_iq8 grant_tx_cioq8 credit_iq8 req_iq8 req_cioq8 \
+                       match_iq8 match_cioq8 csr_iq8
 
-PNR_UNITS           := $(PNR_FULL_UNITS) $(PNR_SMALL_UNITS)
+PNR_UNITS           := $(PNR_SMALL_UNITS) $(PNR_FULL_UNITS)
 
 $(foreach unit,$(PNR_FULL_UNITS),$(eval PNR_SOURCES_$(unit) := $(PNR_SOURCES_FULL)))
 $(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_SOURCES_$(unit) := $(PNR_SOURCES_SMALL)))
@@ -43,7 +43,6 @@ PNR_ARGS_credit_iq8 := CORE_UTILIZATION= DIE_AREA="0 0 40 40" CORE_AREA="2 2 38 
 # The delay lines get a die with room for a row of register files and a row
 # of single-port RAMs, placed by pnr_macros.tcl.
 PNR_ARGS_align_iq8  := CORE_UTILIZATION= DIE_AREA="0 0 120 120" CORE_AREA="2 2 118 118" $(PNR_MACROS)
-PNR_ARGS_align_cioq8 := $(PNR_ARGS_align_iq8)
 
 # -----------------------------------------------------------------------------
 # Flow
