@@ -17,8 +17,8 @@ PNR_SOURCES_SMALL   := $(PNR_SOURCES_FULL) $(abspath syn/lps_pnr_units.sv)
 PNR_FULL_UNITS      := link_rx voq_bank
 
 # matrix units and the delay lines through the 8-port wrappers of lps_pnr_units.sv
-PNR_SMALL_UNITS     := credit_cioq8 align_iq8 grant_tx_cioq8 credit_iq8 req_iq8 req_cioq8 \
-                       match_iq8 match_cioq8 csr_iq8
+PNR_SMALL_UNITS     := align_iq8 grant_tx_cioq8 credit_iq8 req_iq8 req_cioq8 match_iq8 \
+                       match_cioq8 csr_iq8
 
 PNR_UNITS           := $(PNR_SMALL_UNITS) $(PNR_FULL_UNITS)
 
