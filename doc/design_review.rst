@@ -362,3 +362,157 @@ the specification. The findings are listed in the following table. Rows 25 to
      - Each engine has its own pointers (section 8.3).
      - The own testbench of lps_match on both engines of cioq8.
 
+
+6. Review of the Ingress Traffic Manager
+========================================
+
+The plan of the ingress traffic manager was reviewed before its design by a
+reviewer who had no part in it and who was given the requirements and the
+scheduler specification. The findings and the fix taken into
+doc/itm_interface.rst are listed in the following table. Cases whose names
+end in ``_p8`` and ``_c8`` run on the itm_iq8 and itm_cioq8 test
+configurations, and every case compares the card with its reference model in
+every slot.
+
+.. list-table:: Review of the ingress traffic manager
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - 64-byte packets at 148.8 Mpps spread over 256 VOQs give each VOQ one
+       packet every 103 slots. Most packets closed a cell of 68 used bytes at
+       their end, demand reached about 1.8 cells per slot against one, and the
+       input was held back with the DRAM nearly empty.
+     - High
+     - Every early close, at a packet end or by the flush sweep, takes a token
+       from a close-rate bucket. Without a token the cell stays open (section
+       5.4).
+     - Cases ``itm_all_voq_line_p8`` and ``itm_all_voq_line_c8`` (input never
+       held back, 0.66 cells written per slot), and ``itm_close_settings_*``
+       and ``itm_bucket_write_p8`` for the bucket settings.
+   * - 2
+     - The grant PCS re-locked one slot late, so the word with seq *q* was
+       processed while the card counted *q* + 1. Its cells met another
+       matching's crossbar configuration, and every word still looked good.
+     - High
+     - After lock a word whose seq differs from the receive count is a
+       sequence error, and a run of them drops lock and withholds the ingress
+       words for 256 slots (section 9.1). The cable RTT plus *D* must leave
+       one slot of margin to *R* (section 3.2).
+     - Cases ``itm_grant_slip_p8`` and ``itm_grant_slip_c8`` (a slip in
+       mid-traffic: lock lost, link down and up again, no cell on another
+       configuration, no packet lost) and ``itm_grant_slip_tight_*`` (no margin:
+       the link stays down with rising RTT errors). The Murphi model
+       ``itm_link.m`` (``make model``), whose counterexample without margin gave
+       the rule of section 3.2.
+   * - 3
+     - Page 812 had held cells of VOQ (3,0) and was given to VOQ (7,1). A
+       write of a (7,1) cell failed, the DRAM kept the old cell with its good
+       header CRC, and a (3,0) cell left on a grant to output 7.
+     - High
+     - A landed header must also carry the VOQ's output and class and its
+       next expected cell sequence. A mismatch is a read error, and the cell
+       departs as a null cell (section 8.3).
+     - Cases ``itm_dram_errors_p8`` and ``itm_dram_errors_c8``, with 2% of the
+       writes failing on the 64-page test configuration, so failed writes land
+       on reused pages. The model checks that no cell leaves on another VOQ.
+   * - 4
+     - One write held for 6 slots released five more responses back to back.
+       The snapshot of VOQ (5,2) counted four cells whose records were sent in
+       the next two words, so the scheduler's image stayed four high and four
+       phantom grants followed.
+     - Medium
+     - A cell is announced, counted in the occupancy and fetchable only when
+       its record is sent (section 6.2).
+     - Every case compares each snapshot with the model. Write latencies with
+       a late tail release responses in bursts in ``itm_uniform95_mix_*`` and
+       ``itm_soak_*``. A system case with the scheduler RTL has not been
+       written.
+   * - 5
+     - Two departures per slot from one backlogged VOQ need eight 512-bit read
+       beats in eight cycles, so any refresh made the read queue grow for the
+       whole drain and grants were answered late.
+     - Medium
+     - ITM-CIOQ2 moves a cell in two 1,024-bit beats, and the specification
+       states the bandwidth and latency the memory must give (section 7).
+     - Cases ``itm_drain_c8`` and ``itm_drain_c2`` (two cells per slot, no
+       late cell).
+   * - 6
+     - Free space was counted in cells while pages are taken 16 cells at a
+       time and partly used tail pages were not counted, so a low reserve let a
+       close find no page.
+     - Medium
+     - Free space is counted in pages, tail pages count as taken, and every
+       page a packet can need is reserved at its start beat (section 5.2).
+     - Cases ``itm_admission_*`` and ``itm_flood_*`` (admission drops at a full
+       16- and 64-page region). The case of every VOQ holding a partly used
+       tail page at a full buffer has not been written.
+
+6.1 Later findings
+------------------
+
+Cases found after the review, by the protocol model of the card link, by a
+reading of the landed RTL against the specification and by the unit and
+top-level tests, are listed in the following table.
+
+.. list-table:: Later findings of the ingress traffic manager
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 7
+     - With the cable RTT plus *D* equal to *R*, a one-slot slip of the grant
+       link made the measured RTT *R* + 1, and every later bring-up of the port
+       ended in an RTT error.
+     - Medium
+     - The cable RTT plus *D* must be at most *R* - 1 (section 3.2).
+     - ``itm_link.m`` and the cases ``itm_grant_slip_tight_*``.
+   * - 8
+     - An end-of-packet early close looked only at the VOQ's cells already in
+       the queue manager, so a cell closed early while the VOQ's previous full
+       cell still waited in the packer for the write buffer.
+     - High
+     - A cell waiting in the packer counts as a cell the VOQ holds (section
+       5.3).
+     - Pack unit sequence ``max-length-osprey`` and the cases
+       ``itm_uniform95_mix_*`` and ``itm_backpressure_*``.
+   * - 9
+     - The admission of a packet waited for the previous packet's end to be
+       packed, so behind a full write buffer the decision and its counter came
+       many slots after the start beat, and packets of three or more beats at
+       full beat rate left the packer idle one cycle in four.
+     - Medium
+     - The admission is decided one cycle after the start beat, and a start
+       beat is taken only when every beat of the packet before it has been
+       packed (sections 5.1 and 14.2).
+     - Cases ``itm_flood_*`` and ``itm_lock_loss_*`` and the hold-back cases
+       ``itm_holdback_*``.
+   * - 10
+     - With DRAM_PAGES not above the number of VOQs, every page could be a
+       partly used tail page of an empty VOQ, and every packet was dropped for
+       good, because each admitted packet reserves at least one page.
+     - Low
+     - DRAM_PAGES must be at least *V* + ADM_RESERVE + 3 (section 6.1).
+     - A rule on the setting. No case runs below it.
+   * - 11
+     - FLUSH_TIMEOUT within 32 slots of 65,535 let the 16-bit age of an open
+       cell wrap between two sweep visits, so the cell was never queued for a
+       close.
+     - Low
+     - Not fixed. Listed as a known issue.
+     - None.
+   * - 12
+     - The read-error interrupt was raised at the error response, so a header
+       that failed its checks after a good response raised none.
+     - Low
+     - The bit is set when a null cell departs for a read error (section 13).
+     - Cases ``itm_dram_errors_*``.
