@@ -1,3 +1,10 @@
+# Lipsia
+
+This repository holds two blocks of a data-center spine router. Lipsia-SCH,
+the central cell scheduler of the crossbar, is released and is described
+first. Lipsia-ITM, the ingress traffic manager of a line card, is in
+development and is described in its own section at the end.
+
 # Lipsia-SCH
 
 Lipsia-SCH is the central cell scheduler of a single-stage, bufferless 64 x 64
@@ -83,16 +90,18 @@ The make targets are listed in the following table. `synth`, `pnr`, `gls`,
 
 | Target | What it runs |
 |---|---|
-| `lint` | Verible format check of every RTL file with the settings in `rtl/lps_format.flags`, then Verilator `-Wall` with the waivers of `rtl/lps_lint.vlt` and slang on both shipped builds |
-| `elab` | slang undriven checks, then Yosys elaboration with latch, loop and driver checks, on both shipped builds |
-| `test` | Unit tests (CRC, RAM wrappers on their own models and on the fake-macro models, register block, link receiver, VOQ image, matching engine), the reference model self-test, the top-level cases of every build and the mutants |
-| `test-top-BUILD` | The top-level cases of one build (iq8, cioq8, iq64, cioq2) |
+| `lint` | Verible format check of every RTL file with the settings in `rtl/lps_format.flags`, then Verilator `-Wall` with the waivers of `rtl/lps_lint.vlt` and slang on the shipped builds of both blocks |
+| `elab` | slang undriven checks, then Yosys elaboration with latch, loop and driver checks, on the shipped builds of both blocks |
+| `test` | Unit tests (CRC, RAM wrappers on their own models and on the fake-macro models, register block, link receiver, VOQ image, matching engine, ITM packer and queue manager), the self-tests of both reference models, the top-level cases of every build of both blocks and the mutants |
+| `test-top-BUILD` | The top-level cases of one scheduler build (iq8, cioq8, iq64, cioq2) |
+| `test-itm-top-BUILD` | The top-level cases of one ITM build (itm_iq8, itm_cioq8, itm_iq, itm_cioq2) |
 | `coverage` | Line, branch and cover-point coverage of the iq8 and cioq8 cases and the unit testbenches (`dv/coverage/README.rst`) |
-| `formal` | SymbiYosys proofs of one-to-one matching, count safety and the service bound at 4 ports and 2 classes, and the same properties as concurrent SVA in Verilator (`dv/formal/README.rst`) |
+| `formal` | SymbiYosys proofs of one-to-one matching, count safety and the service bound at 4 ports and 2 classes, the ITM page ownership proof and cell order runs, and the same properties as concurrent SVA in Verilator (`dv/formal/README.rst`, `dv/formal/itm/README.rst`) |
 | `mutants` | Every row of the mutant table |
 | `eqy-mutants` | The eqy proofs of the equivalent mutant rows in the 8-port configurations |
-| `model` | The Murphi models of the control link and the image pipeline (needs Rumur, `apt-get install rumur`) |
-| `synth` | ASAP7 synthesis through the OpenROAD flow and slow-corner timing (see `syn/README.rst`) |
+| `model` | The Murphi models of the control link, the image pipeline and the card side of the link (needs Rumur, `apt-get install rumur`) |
+| `synth` | ASAP7 synthesis through the OpenROAD flow and slow-corner timing of the scheduler builds (see `syn/README.rst`) |
+| `synth-itm` | The same for the two ITM builds |
 | `gls` | Pin check of the fake-macro models, synthesis of the iq8 configuration with its RAMs as ASAP7 fake macros, the check from X after reset in Icarus, and the iq8 cases on the netlist in Verilator (`dv/gls/README.rst`) |
 | `pnr` | Layout of the units through the OpenROAD flow at the slow and fast corners, and a summary of every run (`syn/README.rst`) |
 
@@ -254,3 +263,121 @@ loss, duplication or corruption of cells or a hang.
 | The CIOQ2 build was synthesized on the RTL before the register-block changes | The port registers read in phase 4, the type parameters and the clock ports of the assertions came after the CIOQ2 run started. The IQ64 build was synthesized again on the release RTL |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | The gate-level case runs on the iq8 netlist only | cioq8 and the 64-port builds have not been run on a netlist, and both netlist simulations use zero delays (`dv/gls/README.rst`) |
+
+# Lipsia-ITM
+
+Lipsia-ITM is the ingress traffic manager of one line card. It takes packets
+at 100 Gb/s, admits or drops each packet whole, packs the packets of each of
+its 256 VOQs into 256-byte cells, keeps every cell in DRAM through an AXI4
+master port, announces each stored cell to the scheduler with an arrival
+record, and sends each granted cell to the crossbar in the slot that the
+scheduler expects. It is the line card of the scheduler specification in RTL
+and can be used with any scheduler that keeps that link protocol. The
+specification is [doc/itm_interface.rst](doc/itm_interface.rst), and its
+design review is section 6 of [doc/design_review.rst](doc/design_review.rst).
+
+The block is in development at version 0.1 (BUILD_ID and
+`sw/lps_itm_regs.h`). It shares `lps_pkg`, the RAM wrappers, `lps_sync` and
+the slot timer with the scheduler and changes none of them.
+
+## ITM block diagram
+
+```
+  packets        +--------+   beats   +----------+  cells  +-----------+  AXI4
+  ------------->| itm_rx |---------->| itm_pack |-------->| itm_dram  |<------> DRAM
+                 +--------+           +----------+         +-----------+
+                     | admission          | open, end, close     ^   | write done,
+                     v                    v                      |   | landed cells
+                 +------------------------------+  locations    |   v
+                 | itm_qm: claims, pages, link  |-------------->+ +-----------+
+                 | RAM, free list, records      |<--------------- | itm_fetch |
+                 +------------------------------+  fetch pointer  | head cache|
+                          | records                               +-----------+
+                          v                                          | decisions
+  grant word     +----------+  grants, announces, snapshot           v
+  ------------->| itm_link |-------------------------------->   +--------+  cells
+  ingress word <-| delay D  |                                    | itm_tx |-------->
+                 +----------+                                    +--------+
+  APB4 --------> itm_csr: registers, counters, interrupt
+```
+
+## ITM builds
+
+The two shipped builds and the two test configurations of the same RTL are
+listed in the following table.
+
+| Build | Outputs | Grants per word | AXI data | Pages | Top | Use |
+|---|---|---|---|---|---|---|
+| ITM-IQ | 64 | 1 | 512 | 16,384 | `lps_itm_iq_top` | Shipped |
+| ITM-CIOQ2 | 64 | 2 | 1,024 | 16,384 | `lps_itm_cioq2_top` | Shipped |
+| itm_iq8 | 8 | 1 | 512 | 64 | `lps_itm_test_top` (dv/itm/tb) | Test configuration |
+| itm_cioq8 | 8 | 2 | 1,024 | 64 | `lps_itm_test_top` (dv/itm/tb) | Test configuration |
+
+## ITM features
+
+The features of the card and their state are listed in the following table.
+
+| Feature | State |
+|---|---|
+| Packet input with metadata checks, trimming and aborts, admission in pages with cap, alpha and reserve | Built |
+| Byte packing into open cells with segment headers, full and early closes, close-rate bucket, flush sweep | Built |
+| Page lists in a link RAM, free list built at enable, tail, fetch and head pointers, arrival record queue | Built |
+| AXI4 master with a write buffer, one burst per cell, in-order responses and error handling | Built |
+| Grant delay line of 4 to 48 slots, lock on a marker, sequence check after lock, loss of lock with a 256-slot withhold | Built |
+| Fetch on grant receipt, head cache, departure as cell, late, phantom or read error with header checks | Built |
+| APB4 registers with the clock-domain handshake, VOQ status window, 18 counters, interrupt | Built |
+| Per-class packet and byte counters, register writes during traffic beyond the bucket | Not built |
+
+## ITM measured results
+
+The figures below were measured by `make test-itm-top-itm_iq8` and
+`make test-itm-top-itm_cioq8`. Every ingress word, cell and register read is
+compared with the reference model of the card, and every cell is checked
+against the crossbar configuration of its slot by the scheduler's
+slot-level model. They are listed in the following table.
+
+| Figure | Target | Case | Measured |
+|---|---|---|---|
+| Payload use, one VOQ of 64-byte packets at line rate | at least 85% | `itm_voq_line_p8`, `_c8` | 93.3% |
+| Input held back at line rate, 64-byte packets to one VOQ | never | `itm_voq_line_p8`, `_c8` | 0 cycles |
+| Input held back at line rate, 64-byte packets over every VOQ | never | `itm_all_voq_line_p8`, `_c8` | 0 cycles |
+| Cells written per slot, 64-byte packets over every VOQ | at most 1 | `itm_all_voq_line_p8`, `_c8` | 0.663, 0.659 |
+| One backlogged VOQ drained from DRAM, reads 2 slots inside *D* | 1 cell per slot, no late cell | `itm_drain_p8` | 1.000, 0 late |
+| The same on CIOQ2 | 2 cells per slot, no late cell | `itm_drain_c8` | 2.000, 0 late |
+| Arrival record after the write response, idle card | within 3 slots | `itm_idle_latency_p8`, `_c8` | at most 2 slots |
+| Null cells other than phantoms at *D* = 4 and 48 | none | `itm_delay4_p8`, `itm_delay48_p8` | 0 |
+| Two grants to one VOQ in one word | first and second cell | `itm_double_grant_c8` | 1,075 words, 0 late, 0 phantom |
+
+The ITM cases, 36 on each 8-output build and 2 on each shipped build, also
+check that no admitted packet is lost, duplicated, reordered or corrupted,
+that every drop is one the admission rule makes, and the DRAM, link and
+register behaviour of the specification. The cases are described in
+`dv/itm/tb/README.rst`.
+
+## ITM verification
+
+The verification items of the card are listed in the following table.
+
+| Item | Where | State |
+|---|---|---|
+| Reference model of the card, written from the specification only | `dv/itm/model` | Runs in every ITM case, self-test in `test-itm-model` |
+| Top-level testbench with a paced packet source, an AXI4 DRAM model with latency tails and errors, the scheduler's slot-level model on the grant side and an egress checker | `dv/itm/tb`, `dv/tests/cases/itm_*` | In `make test` |
+| Packer and queue manager testbenches with their own implementations | `dv/itm/unit` | In `make test` |
+| Page ownership proof and cell order runs | `dv/formal/itm` | In `make formal` |
+| Murphi model of the card side of the link | `dv/protocol/itm_link.m` | `make model`, outside CI |
+| Mutant rows of the ITM units | `dv/mutants` | In `make test` |
+
+## ITM known issues
+
+The following items are open. Each line gives the reason.
+
+| Item | Reason |
+|---|---|
+| 480 MHz is not met | `make synth-itm_iq` on the RTL before the admission and end-event pipelining gave 772,950 cells, 84,407 flops, 41 macros and a worst setup slack of -611 ps at the slow corner, on the path from the receiver's beat register through the packer's end count into the queue manager's cell claims. The result on the current RTL is in `syn/README.rst`, section 10 |
+| ITM-CIOQ2 has not been synthesized | The first attempt was stopped to run ITM-IQ again on the pipelined RTL |
+| The input is held back with fewer than `wbuf_cells` writes open at full beat rate | Known failures `itm_holdback_1500_p8`, `itm_holdback_small_p8` and `itm_holdback_1500_c8` (283 to 662 cycles). In those cycles the write buffer is full with cells not yet issued on AW. At 100 Gb/s no case holds the input back |
+| FLUSH_TIMEOUT within 32 slots of 65,535 can leave a cell open | The 16-bit age of an open cell wraps between two sweep visits (design review, row 11) |
+| The cell order proofs are bounded | `formal-itm-order` checks 21 to 30 cycles with abc bmc3, which reaches only the first page and the first slot with two grants. Page ownership is proved by k-induction at depth 12. Longer order runs are in the Verilator harness only (`dv/formal/itm/README.rst`) |
+| Two ITM mutant rows are waived | M59 (a reset value overwritten at every start beat) and M65 (a delay line row written in the other phases of its slot) survive their tests and are waived with their reasons in `dv/mutants/known.tsv`. No proof was run for either |
+| A card accepts grant words while it is not locked | Grants reach an unlocked card only from a scheduler whose link is still up, which the 256-slot withhold rules out after a loss of lock. A card enabled again with another *D* while the scheduler still has its link up would send cells off their configuration |
+| Not yet built or run | Per-class packet and byte counters, register writes during traffic other than BUCKET, a system case of the scheduler RTL with one card RTL per port, ITM coverage in `make coverage`, and cases on outputs 8 to 63 of the shipped builds (the testbench's scheduler model has 8 ports) |
