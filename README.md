@@ -348,7 +348,7 @@ slot-level model. They are listed in the following table.
 | Null cells other than phantoms at *D* = 4 and 48 | none | `itm_delay4_p8`, `itm_delay48_p8` | 0 |
 | Two grants to one VOQ in one word | first and second cell | `itm_double_grant_c8` | 1,075 words, 0 late, 0 phantom |
 
-The ITM cases, 36 on each 8-output build and 2 on each shipped build, also
+The ITM cases, 34 on each 8-output build and 2 on each shipped build, also
 check that no admitted packet is lost, duplicated, reordered or corrupted,
 that every drop is one the admission rule makes, and the DRAM, link and
 register behaviour of the specification. The cases are described in
