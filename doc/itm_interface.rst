@@ -65,36 +65,36 @@ AXI data channel types. The wrappers ``lps_itm_iq_top`` and
 ``lps_itm_cioq2_top`` fix them for the two builds. Their ports are listed in
 the following table. *W* is the AXI data width.
 
-==============  =====  =============  =================================================
-Port            Dir    Width          Description
-==============  =====  =============  =================================================
-clk             in     1              Core clock, 480 MHz
-rst_n           in     1              Core reset, active low, asynchronous
-pclk            in     1              APB clock
-presetn         in     1              APB reset, active low, asynchronous
-card_port       in     6              Fabric port of this card, static
-slot_start      out    1              High in phase 0 of every slot
-pkt_valid       in     1              Packet beat present
-pkt_ready       out    1              Packet beat taken when both are high
-pkt_beat        in     ``lps_itm_pkt_beat_t``  Data, flags and start-beat metadata
-grant_valid     in     1              Grant word present, sampled in phase 0
-grant_word      in     64             Grant word
-ing_valid       out    1              Ingress word present, phase 0 only
-ing_word        out    64             Ingress word
-cell_valid      out    1              Cell beat present
-cell_first      out    1              First beat of a cell
-cell_data       out    512            Cell beat
-eg_freed        in     4 x 8          Cumulative freed count per class (CIOQ2)
-eg_empty        in     4              Egress buffer empty per class (CIOQ2)
-eg_xoff         in     1              Egress XOFF (IQ)
-m_axi_aw*       out    ``lps_itm_axi_a_t``     Write address, valid and ready
-m_axi_w*        out    W data channel          Write data, valid and ready
-m_axi_b*        in     ``lps_itm_axi_b_t``     Write response, valid and ready
-m_axi_ar*       out    ``lps_itm_axi_a_t``     Read address, valid and ready
-m_axi_r*        in     W data channel          Read data, valid and ready
-psel ... pslverr       APB4                    As in the scheduler, ``paddr`` 12 bits
-irq             out    1              Interrupt, active high, level
-==============  =====  =============  =================================================
+==============  =====  =======================  =================================================
+Port            Dir    Width                    Description
+==============  =====  =======================  =================================================
+clk             in     1                        Core clock, 480 MHz
+rst_n           in     1                        Core reset, active low, asynchronous
+pclk            in     1                        APB clock
+presetn         in     1                        APB reset, active low, asynchronous
+card_port       in     6                        Fabric port of this card, static
+slot_start      out    1                        High in phase 0 of every slot
+pkt_valid       in     1                        Packet beat present
+pkt_ready       out    1                        Packet beat taken when both are high
+pkt_beat        in     ``lps_itm_pkt_beat_t``   Data, flags and start-beat metadata
+grant_valid     in     1                        Grant word present, sampled in phase 0
+grant_word      in     64                       Grant word
+ing_valid       out    1                        Ingress word present, phase 0 only
+ing_word        out    64                       Ingress word
+cell_valid      out    1                        Cell beat present
+cell_first      out    1                        First beat of a cell
+cell_data       out    512                      Cell beat
+eg_freed        in     4 x 8                    Cumulative freed count per class (CIOQ2)
+eg_empty        in     4                        Egress buffer empty per class (CIOQ2)
+eg_xoff         in     1                        Egress XOFF (IQ)
+m_axi_aw*       out    ``lps_itm_axi_a_t``      Write address, valid and ready
+m_axi_w*        out    W data channel           Write data, valid and ready
+m_axi_b*        in     ``lps_itm_axi_b_t``      Write response, valid and ready
+m_axi_ar*       out    ``lps_itm_axi_a_t``      Read address, valid and ready
+m_axi_r*        in     W data channel           Read data, valid and ready
+psel ...        both   APB4                     As in the scheduler, ``paddr`` 12 bits
+irq             out    1                        Interrupt, active high, level
+==============  =====  =======================  =================================================
 
 Byte *i* of a 512-bit beat is held in bits 8\ *i* + 7 to 8\ *i*. Array ports
 are packed with index 0 in the least significant position.
@@ -649,37 +649,37 @@ address answers with ``pslverr``. A write changes the bytes whose ``pstrb``
 bit is high, and a range check applies to the field after the merge. The map
 is given in the following table.
 
-=======  ============  ====  =======================================================
-Address  Register      Type  Fields (reset value)
-=======  ============  ====  =======================================================
-0x000    BUILD_ID      RO    31:24 identifier 0x4C, 23:20 major version, 19:16
-                             minor version, 15:8 0x40 plus *G*, 7:0 the outputs
-                             as two decimal digits
-0x004    CTRL          RW    0 enable (0). Set only: a write of 0 while it is 1
-                             completes with ``pslverr``
-0x008    STATUS        RO    0 ready, 1 building, 2 locked, 3 withholding,
-                             30:16 free pages (0 until the walk is done)
-0x00C    GRANT_DELAY   RW    5:0 *D* (24), 4 to 48
-0x010    FLUSH_TIMEOUT RW    15:0 slots (32), 1 to 65,535
-0x014    BUCKET        RW    7:0 rate in slots per token (4), 15:8 depth (8), each
-                             1 to 255
-0x018    DRAM_BASE_LO  RW    31:12 address bits 31:12 (0)
-0x01C    DRAM_BASE_HI  RW    7:0 address bits 39:32 (0)
-0x020    DRAM_PAGES    RW    14:0 pages (all of the build), 1 to the build's pages
-0x024    ADM_RESERVE   RW    14:0 pages (0)
-0x028    LOCK_LOSS     RW    7:0 sequence errors (4), 1 to 255
-0x02C    IRQ_STATUS    W1C   0 write error, 1 read error, 2 lock lost
-0x030    IRQ_ENABLE    RW    Same bits as IRQ_STATUS (0)
-0x034    VOQ_SEL       RW    7:0 VOQ {output, class} (0)
-0x038    VOQ_OCC       RO    18:0 occupancy *A*\ :sub:`v` of the selected VOQ
-0x03C    VOQ_CELLS     RO    18:0 cell claim *C*\ :sub:`v`
-0x040    VOQ_PAGES     RO    14:0 pages taken by the VOQ and not returned
-0x050    ADM_CLASS0    RW    18:0 cap in cells (all ones), 27:24 alpha code (4),
-                             0 to 8
-0x054    ADM_CLASS1    RW    As ADM_CLASS0
-0x058    ADM_CLASS2    RW    As ADM_CLASS0
-0x05C    ADM_CLASS3    RW    As ADM_CLASS0
-=======  ============  ====  =======================================================
+=======  =============  ====  =======================================================
+Address  Register       Type  Fields (reset value)
+=======  =============  ====  =======================================================
+0x000    BUILD_ID       RO    31:24 identifier 0x4C, 23:20 major version, 19:16
+                              minor version, 15:8 0x40 plus *G*, 7:0 the outputs
+                              as two decimal digits
+0x004    CTRL           RW    0 enable (0). Set only: a write of 0 while it is 1
+                              completes with ``pslverr``
+0x008    STATUS         RO    0 ready, 1 building, 2 locked, 3 withholding,
+                              30:16 free pages (0 until the walk is done)
+0x00C    GRANT_DELAY    RW    5:0 *D* (24), 4 to 48
+0x010    FLUSH_TIMEOUT  RW    15:0 slots (32), 1 to 65,535
+0x014    BUCKET         RW    7:0 rate in slots per token (4), 15:8 depth (8), each
+                              1 to 255
+0x018    DRAM_BASE_LO   RW    31:12 address bits 31:12 (0)
+0x01C    DRAM_BASE_HI   RW    7:0 address bits 39:32 (0)
+0x020    DRAM_PAGES     RW    14:0 pages (all of the build), 1 to the build's pages
+0x024    ADM_RESERVE    RW    14:0 pages (0)
+0x028    LOCK_LOSS      RW    7:0 sequence errors (4), 1 to 255
+0x02C    IRQ_STATUS     W1C   0 write error, 1 read error, 2 lock lost
+0x030    IRQ_ENABLE     RW    Same bits as IRQ_STATUS (0)
+0x034    VOQ_SEL        RW    7:0 VOQ {output, class} (0)
+0x038    VOQ_OCC        RO    18:0 occupancy *A*\ :sub:`v` of the selected VOQ
+0x03C    VOQ_CELLS      RO    18:0 cell claim *C*\ :sub:`v`
+0x040    VOQ_PAGES      RO    14:0 pages taken by the VOQ and not returned
+0x050    ADM_CLASS0     RW    18:0 cap in cells (all ones), 27:24 alpha code (4),
+                              0 to 8
+0x054    ADM_CLASS1     RW    As ADM_CLASS0
+0x058    ADM_CLASS2     RW    As ADM_CLASS0
+0x05C    ADM_CLASS3     RW    As ADM_CLASS0
+=======  =============  ====  =======================================================
 
 This version of the card is 0.1, so BUILD_ID reads 0x4C014164 in ITM-IQ,
 0x4C014264 in ITM-CIOQ2, 0x4C014108 in itm_iq8 and 0x4C014208 in itm_cioq8.
