@@ -132,6 +132,15 @@ on all 8 cores in 19.0 minutes and 76 CPU minutes, while four layout runs of
 two threads each shared the machine. The release tree has not been timed on
 2 cores.
 
+With the ingress traffic manager added, the whole `.ci/run` from a clean
+clone with an empty HOME took 37.5 minutes and 120 CPU minutes on the 8-core
+machine, while a synthesis and a layout run of two threads each shared it.
+That run failed only on one ITM mutant row whose line had been rewritten
+(row 58), which was then replaced (row 85, killed). The ITM targets add
+about 44 CPU minutes, 27 of them in the ITM mutant rows, so the 30-minute aim
+on 8 cores is missed on a loaded machine, and a 2-core run, not timed, is
+expected at about 65 minutes.
+
 The CPU time (user and system) of each target is listed in the following
 table. Each target was run with `JOBS=1` from a clean clone with an empty
 HOME, two targets at a time and unpinned, with a load average of 7 to 8 on
@@ -249,7 +258,7 @@ The verification items are listed in the following table.
 | Line, branch and cover-point coverage | `dv/coverage` | In `make coverage` |
 | Simulation models of the ASAP7 fake macros, checked against the pins of their LEF and Liberty views, and the RAM wrapper unit test run on them | `dv/gls/macros` | Pin check in `make gls`. Unit test `test-unit-ram-macros` in `make test` |
 | Gate-level checks of the iq8 netlist with its RAMs as fake macros | `dv/gls` | `make gls`, outside CI. On the release RTL the check from X in Icarus passes, and all 57 iq8 cases pass on the netlist in Verilator |
-| Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 26 killed, 4 proved equivalent by eqy, none waived |
+| Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 26 killed, 4 proved equivalent by eqy, none waived. The table also holds the 30 ITM rows |
 
 ## Known issues
 
@@ -365,7 +374,7 @@ The verification items of the card are listed in the following table.
 | Packer and queue manager testbenches with their own implementations | `dv/itm/unit` | In `make test` |
 | Page ownership proof and cell order runs | `dv/formal/itm` | In `make formal` |
 | Murphi model of the card side of the link | `dv/protocol/itm_link.m` | `make model`, outside CI |
-| Mutant rows of the ITM units | `dv/mutants` | In `make test` |
+| Mutant table of 30 deliberate test bugs in the ITM units, run against the packer and queue manager testbenches and the itm_iq8 cases | `dv/mutants` | In `make test`. 26 killed, 2 proved equivalent by eqy, 2 waived (M59, M65) |
 
 ## ITM known issues
 
