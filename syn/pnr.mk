@@ -13,10 +13,10 @@ PNR_SOURCES_SMALL   := $(PNR_SOURCES_FULL) $(abspath syn/lps_pnr_units.sv)
 # Units
 # -----------------------------------------------------------------------------
 
-# IQ64 units that stay under about 40,000 cells, at full size
+# IQ64 units that stay under about 17,000 cells, at full size
 PNR_FULL_UNITS      := link_rx voq_bank
 
-# matrix units and the delay lines through the 8-port wrappers of lps_pnr_units.sv
+# matrix units, delay lines and grant words through the 8-port wrappers
 PNR_SMALL_UNITS     := align_iq8 grant_tx_cioq8 credit_iq8 req_iq8 req_cioq8 match_iq8 \
                        match_cioq8 csr_iq8
 
@@ -40,8 +40,8 @@ $(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_ARGS_$(unit) := CORE_UTILIZATION=30
 # 93 um of perimeter, which its 362 cells do not give at 30%.
 PNR_ARGS_credit_iq8 := CORE_UTILIZATION= DIE_AREA="0 0 40 40" CORE_AREA="2 2 38 38"
 
-# The delay lines get a die with room for a row of register files and a row
-# of single-port RAMs, placed by pnr_macros.tcl.
+# lps_align_iq8 gets a die with room for a row of register files and a row of
+# single-port RAMs, placed by pnr_macros.tcl.
 PNR_ARGS_align_iq8  := CORE_UTILIZATION= DIE_AREA="0 0 120 120" CORE_AREA="2 2 118 118" $(PNR_MACROS)
 
 # -----------------------------------------------------------------------------
