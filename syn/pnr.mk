@@ -14,13 +14,15 @@ PNR_SOURCES_SMALL   := $(PNR_SOURCES_FULL) $(abspath syn/lps_pnr_units.sv)
 # -----------------------------------------------------------------------------
 
 # IQ64 units that stay under about 17,000 cells, at full size
-PNR_FULL_UNITS      := link_rx voq_bank
+PNR_FULL_UNITS      := voq_bank link_rx
 
 # matrix units, delay lines and grant words through the 8-port wrappers
-PNR_SMALL_UNITS     := align_iq8 grant_tx_cioq8 credit_iq8 req_iq8 req_cioq8 match_iq8 \
-                       match_cioq8 csr_iq8
+PNR_SMALL_UNITS     := match_cioq8 csr_iq8 align_iq8 grant_tx_cioq8 credit_iq8 req_iq8 \
+                       req_cioq8 match_iq8
 
-PNR_UNITS           := $(PNR_SMALL_UNITS) $(PNR_FULL_UNITS)
+# the order in which make pnr runs them
+PNR_UNITS           := match_cioq8 csr_iq8 voq_bank align_iq8 grant_tx_cioq8 credit_iq8 \
+                       req_iq8 req_cioq8 match_iq8 link_rx
 
 $(foreach unit,$(PNR_FULL_UNITS),$(eval PNR_SOURCES_$(unit) := $(PNR_SOURCES_FULL)))
 $(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_SOURCES_$(unit) := $(PNR_SOURCES_SMALL)))
