@@ -509,7 +509,7 @@ Missing, or bad CRC                         Not accepted, position missed
 Good CRC with the marker bit                Accepted. The card locks: the
                                             receive count becomes the word's
                                             ``seq``
-Good CRC, card not locked                   Accepted
+Good CRC, no marker bit, card not locked    Not accepted, position missed
 Good CRC, locked, ``seq`` equal to the      Accepted
 receive count
 Good CRC, locked, other ``seq``             Not accepted, position missed,
@@ -520,6 +520,11 @@ During a withhold                           Not accepted, position missed
 The receive count of each received word goes with it through the delay line
 and is the ``seq`` of the ingress word that leaves with it. Before the first
 lock the count runs from 0 at slot 0.
+
+An unlocked card takes no grants but those of a marker word. A scheduler
+brings a link up with a marker, so in normal operation every grant arrives
+after a lock, and a card that has dropped lock or has been enabled again
+with another *D* sends no cell against a word whose slot it cannot place.
 
 After LOCK_LOSS consecutive sequence errors, counted over slots with an
 accepted or sequence-error word, the card drops lock and withholds its
@@ -609,8 +614,12 @@ Read of a counter against an increment  The value before or after (order free)
 Write of GRANT_DELAY, DRAM_BASE or      Refused with ``pslverr`` while
 DRAM_PAGES                              CTRL.enable is set, so they never
                                         change during traffic
-Write of FLUSH_TIMEOUT, BUCKET,         Takes effect in some cycle after the
-ADM_*, LOCK_LOSS during traffic         write (order free)
+Write of FLUSH_TIMEOUT, BUCKET,         Takes effect in one core cycle
+ADM_*, LOCK_LOSS, IRQ_*, VOQ_SEL        between the first cycle of the APB
+during traffic                          access and the cycle in which
+                                        ``pready`` is high. Events before
+                                        that cycle use the old value, events
+                                        from it on the new one
 ======================================  =======================================
 
 12. Resets
@@ -719,4 +728,26 @@ Address  Counter              Counts
 0x13C    CNT_LOCK_LOST        Losses of lock
 0x140    CNT_DRAM_WRITE_ERR   Write responses with an error
 0x144    CNT_DRAM_READ_ERR    Reads with an error response
+0x148    CNT_CELL_WRITTEN     Write responses without an error
 =======  ===================  ==============================================
+
+The class counters are listed in the following table, for class *c* from 0
+to 3 at the address 0x180 + 16 *c* plus the offset. A packet is counted in
+the class of its start beat. Its bytes are its length field, for a dropped
+packet as for an admitted one, so a packet with a length field out of range
+adds that field. A packet dropped for any reason of section 5.1 is counted as
+dropped, and an aborted packet as accepted. The byte counters wrap like the
+others. At 100 Gb/s a byte counter wraps after no less than 0.34 s
+(2\ :sup:`32` bytes at 12.5 GB/s), so software reads it at least that
+often.
+
+======  ==========================  ========================================
+Offset  Counter                     Counts
+======  ==========================  ========================================
+0x0     CNT_C\ *c*\ _PKT_ACCEPTED   Packets of class *c* admitted
+0x4     CNT_C\ *c*\ _BYTE_ACCEPTED  Length fields of the packets of class
+                                    *c* admitted
+0x8     CNT_C\ *c*\ _PKT_DROPPED    Packets of class *c* dropped
+0xC     CNT_C\ *c*\ _BYTE_DROPPED   Length fields of the packets of class
+                                    *c* dropped
+======  ==========================  ========================================
