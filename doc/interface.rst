@@ -82,6 +82,8 @@ and is a ``lps_xbar_t`` (bit 6 valid, bits 5:0 input).
 inside ``lps_csr``, where an APB access is passed to the core by a
 request/acknowledge handshake through ``lps_sync``. ``pclk`` may be slower or
 faster than ``clk``.
+``penable`` can be high while ``psel`` is low, when a bridge shared with
+other devices accesses one of them, and is then ignored.
 
 Both resets are asserted asynchronously and must be released synchronously to
 their own clock by the system. A reset of one domain alone is described in
@@ -666,6 +668,10 @@ return in four ways:
 - a committed grant cancelled before departure because its input went down,
 - the end of an audit.
 
+A null cell that crosses the crossbar holds the credit of its grant like a
+cell. The egress counts it as freed when it arrives, so the credit returns
+with the next ``egress_fc`` of its class.
+
 A validated grant consumes its credit in the commit cycle of its engine, so
 engine B validates against credits that include engine A's consume of the
 same slot. The first three kinds of return are gathered per slot. The
@@ -741,8 +747,8 @@ CRC             Word with a bad CRC
 RANGE           Range error, or a word dropped on a full operation queue
 SEQ             Unexpected ``seq`` in LINK_UP, or no valid word in LINK_UP
 LINK_DOWN       Link left LINK_UP
-MISSED          Granted position resolved as missed
-AMBIGUOUS       Granted position resolved as ambiguous
+MISSED          Grant resolved as missed, one count per grant of a position
+AMBIGUOUS       Grant resolved as ambiguous, one count per grant of a position
 FORCED_DOWN     Link forced down by the ring age or the force-down control
 RTT_ERR         Measured RTT out of range
 CREDIT          CIOQ2: credit returns above the capacity at this output

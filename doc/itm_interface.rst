@@ -106,6 +106,8 @@ are packed with index 0 in the least significant position.
 ``lps_itm_csr``, where an APB access reaches the core by a request and
 acknowledge handshake through ``lps_sync``, as in the scheduler. Both resets
 are asserted asynchronously and released synchronously to their own clock.
+``penable`` can be high while ``psel`` is low, when a bridge shared with
+other devices accesses one of them, and the card then ignores it.
 Section 12 describes a reset of one domain alone.
 
 3. Slot Timing
@@ -352,16 +354,21 @@ and back-to-back packets to one VOQ lose no bytes.
 Every early close (at a packet end or by the sweep) takes one token from the
 close-rate bucket. Full closes take none. A token is added every BUCKET.rate
 slots up to BUCKET.depth tokens. After core reset the bucket is empty. A write
-that lowers the depth below the tokens held cuts them to the new depth.
+that lowers the depth below the tokens held cuts them to the new depth. A
+write of the rate does not restart the interval in progress, so the next
+token comes at most the new rate of slots after the write, at a point that is
+order free.
 
 The flush sweep visits VOQ (8 *s* + *ph*) mod *V* in phase *ph* of slot *s*,
 so every VOQ is visited once every 32 slots in the shipped builds. A visited
 VOQ whose cell has been open for at least FLUSH_TIMEOUT slots is queued for a
-close, unless it is queued already. The queue is served in order, one close
+close. The age of a cell counts the slot starts since the slot in which its
+first byte was packed. A visited VOQ is queued unless it is queued already. The queue is served in order, one close
 per token. A queued VOQ whose cell has closed in the meantime leaves the
 queue without a close, and a queued VOQ with a packet in progress waits until
 the packet's end beat has been packed. A cell open longer than the timeout
-therefore closes within the timeout plus 32 slots, plus the wait for tokens.
+therefore closes within the timeout plus 32 slots, plus the wait for tokens
+and for room in the write buffer.
 
 5.5 Close
 ---------
@@ -369,8 +376,9 @@ therefore closes within the timeout plus 32 slots, plus the wait for tokens.
 At close the cell takes its VOQ's next cell sequence number, its header is
 written and sealed, and it goes to the write buffer. Its DRAM location is the
 next cell of its VOQ's list (section 6.1). The write buffer holds
-``wbuf_cells`` cells, each from its close until its last W beat is sent. A
-full write buffer holds the cell in the packer and ``pkt_ready`` low.
+``wbuf_cells`` cells, each from its close until its last beat has left the
+buffer for the W channel. A full write buffer holds the cell in the packer
+and ``pkt_ready`` low.
 
 Cells leave the card at the rate of their arrival records, at most two per
 slot, because a write response waits for room in the record queue. Packets
@@ -532,6 +540,9 @@ ingress words in slots *s* + 1 to *s* + 256, where *s* is the slot of the last
 error. No scheduler threshold setting keeps a link up over 256 slots without
 words. After the withhold the card sends words again, unlocked, and waits for
 a new marker. The withhold stops no departure of a word accepted before it.
+During a withhold every word is refused, a marker word included. The run of
+sequence errors is compared with LOCK_LOSS at each sequence error, so a write
+that lowers LOCK_LOSS below the current run takes effect at the next error.
 
 9.2 Ingress word
 ----------------
@@ -636,8 +647,11 @@ starts or waits while it shows reset completes at once with ``pslverr``.
 An APB reset alone returns the access state machine to idle and leaves the
 core running with its current registers. While ``presetn`` is low ``pready``
 is low and no access is accepted. An access in the first cycle after either
-reset ends completes normally. ``irq`` is driven in the ``pclk`` domain and is
-low while ``presetn`` is low.
+reset ends completes normally. A write whose access is ended by an APB reset
+may or may not take effect. ``irq`` is driven in the ``pclk`` domain and is
+low while ``presetn`` is low. It follows a change of IRQ_STATUS or IRQ_ENABLE
+one core cycle and two ``pclk`` cycles later, which can be after the
+``pready`` of the write that made the change.
 
 13. Errors
 ==========
@@ -654,7 +668,9 @@ IRQ_STATUS.
 --------------
 
 The APB data bus is 32 bits and every register is word aligned. An unmapped
-address answers with ``pslverr``. A write changes the bytes whose ``pstrb``
+address answers with ``pslverr``. Reserved bits read as zero and are ignored
+by a write. A write to a read-only register or counter completes without
+``pslverr`` and changes nothing. A write changes the bytes whose ``pstrb``
 bit is high, and a range check applies to the field after the merge. The map
 is given in the following table.
 
@@ -705,7 +721,10 @@ with ``pslverr`` and leaves the register unchanged.
 
 The counters are read only and are listed in the following table. The packet
 counters step when the admission of the packet is decided, which is at most
-four cycles after its start beat is taken.
+four cycles after its start beat is taken. Admission is decided in the order
+of the start beats. Every other counter, each IRQ_STATUS bit, STATUS and the
+VOQ status window change within 16 core cycles of their event. An event in the
+cycle in which a write clears its IRQ_STATUS bit leaves the bit set.
 
 =======  ===================  ==============================================
 Address  Counter              Counts
@@ -737,9 +756,10 @@ the class of its start beat. Its bytes are its length field, for a dropped
 packet as for an admitted one, so a packet with a length field out of range
 adds that field. A packet dropped for any reason of section 5.1 is counted as
 dropped, and an aborted packet as accepted. The byte counters wrap like the
-others. At 100 Gb/s a byte counter wraps after no less than 0.34 s
-(2\ :sup:`32` bytes at 12.5 GB/s), so software reads it at least that
-often.
+others. When every length field matches the bytes delivered, a byte counter
+wraps after no less than 0.34 s at 100 Gb/s (2\ :sup:`32` bytes at
+12.5 GB/s), so software reads it at least that often. Packets whose length
+field exceeds the bytes delivered can make it wrap sooner.
 
 ======  ==========================  ========================================
 Offset  Counter                     Counts

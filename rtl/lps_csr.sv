@@ -237,9 +237,6 @@ module lps_csr
   endclocking
 
   // APB4 master
-  a_apb_enable_needs_select :
-  assert property (disable iff (!presetn) penable |-> psel);
-
   a_apb_setup_one_cycle :
   assert property (disable iff (!presetn) apb_setup |=> apb_access);
 

@@ -224,9 +224,6 @@ module lps_itm_csr
   default disable iff (!presetn);
 
   // APB4 master
-  a_apb_enable_needs_select :
-  assert property (penable |-> psel);
-
   a_apb_setup_one_cycle :
   assert property (apb_setup |=> apb_access);
 
