@@ -138,8 +138,8 @@ module lps_itm_link
   assign crc_good       = (lps_crc16(rx_word[WORD_W-1:CRC_W]) == rx_word.crc);
   assign good           = received && crc_good && !slot_withheld;
   assign take_marker    = good && rx_word.marker;
-  assign accept         = good && (rx_word.marker || !locked || rx_word.seq == recv_count);
-  assign seq_error      = good && !accept;
+  assign accept         = good && (rx_word.marker || (locked && rx_word.seq == recv_count));
+  assign seq_error      = good && !rx_word.marker && locked && rx_word.seq != recv_count;
   assign error_run_next = {1'b0, error_run} + 9'd1;
   assign lose_lock      = seq_error && (error_run_next >= {1'b0, lock_loss});
 
@@ -500,6 +500,9 @@ module lps_itm_link
 
   a_one_outcome :
   assert property (phase == PH_CHECK |-> !(accept && seq_error));
+
+  a_unlocked_marker_only :
+  assert property (phase == PH_CHECK && accept && !locked |-> rx_word.marker);
 
   // ingress word
   a_ing_word_sealed :
