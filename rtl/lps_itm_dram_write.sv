@@ -109,19 +109,60 @@ module lps_itm_dram_write
   // Address issue
   // ===========================================================================
 
-  // A cell goes out with the oldest descriptor, both in close order. The
-  // address register takes a new burst only when empty, which is still one
-  // burst per two cycles.
-  lps_itm_axi_a_t aw;
+  // Descriptors wait in a short queue in close order, so that the address
+  // register can reload in the cycle of its handshake or of a write response
+  // without these inputs reaching back into qm.
+  localparam int unsigned DESC_DEPTH = 2;
 
-  assign wdesc_ready = stored != '0 && !m_axi_awvalid && pending != OCC_W'(DEPTH);
-  assign issue       = wdesc_valid && wdesc_ready;
-  assign aw_go       = m_axi_awvalid && m_axi_awready;
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:8] addr;
+    logic [VOQ_W-1:0]      voq;
+  } desc_t;
+
+  desc_t                desc_queue [DESC_DEPTH];
+  desc_t                desc_in;
+  desc_t                desc_head;
+  logic                 desc_rd;
+  logic                 desc_wr;
+  logic           [1:0] desc_count;
+  logic                 desc_push;
+  logic                 aw_free;
+  logic                 credit;
+  lps_itm_axi_a_t       aw;
+
+  assign wdesc_ready  = desc_count != 2'(DESC_DEPTH);
+  assign desc_push    = wdesc_valid && wdesc_ready;
+  assign desc_in.addr = {dram_base + (AXI_ADDR_W - 12)'(wdesc.loc.page), wdesc.loc.index};
+  assign desc_in.voq  = wdesc.voq;
+  assign desc_head    = desc_queue[desc_rd];
+
+  always_ff @(posedge clk) begin
+    if (desc_push) desc_queue[desc_wr] <= desc_in;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_rd    <= 1'b0;
+      desc_wr    <= 1'b0;
+      desc_count <= '0;
+    end else begin
+      desc_rd    <= desc_rd ^ issue;
+      desc_wr    <= desc_wr ^ desc_push;
+      desc_count <= desc_count + 2'(desc_push) - 2'(issue);
+    end
+  end
+
+  // A write response hands its slot to the address loaded in the same cycle,
+  // which reaches the bus one cycle after the response.
+  assign aw_free = !m_axi_awvalid || m_axi_awready;
+  assign credit  = pending != OCC_W'(DEPTH) || b_go;
+  assign issue   = desc_count != '0 && aw_free && credit;
+  assign aw_go   = m_axi_awvalid && m_axi_awready;
 
   always_comb begin
     aw       = '0;
     aw.id    = AXI_WRITE_ID;
-    aw.addr  = {dram_base + (AXI_ADDR_W - 12)'(wdesc.loc.page), wdesc.loc.index, 8'h00};
+    aw.addr  = {desc_head.addr, 8'h00};
     aw.len   = 8'(BEATS - 1);
     aw.size  = 3'($clog2(DATA_W / 8));
     aw.burst = AXI_BURST_INCR;
@@ -271,7 +312,7 @@ module lps_itm_dram_write
   end
 
   always_ff @(posedge clk) begin
-    if (issue) waiting[waiting_wr] <= wdesc.voq;
+    if (issue) waiting[waiting_wr] <= desc_head.voq;
   end
 
   assign wdone.valid = b_go;
@@ -315,6 +356,12 @@ module lps_itm_dram_write
 
   a_pending_bound :
   assert property (pending <= OCC_W'(DEPTH));
+
+  a_issue_stored :
+  assert property (issue |-> stored != '0);
+
+  a_desc_bound :
+  assert property (desc_count <= 2'(DESC_DEPTH) && 32'(desc_count) <= 32'(stored));
 
   a_buffer_bound :
   assert property (used <= OCC_W'(DEPTH) && 32'(stored) + 32'(issued) == 32'(used));

@@ -28,21 +28,19 @@ module lps_itm_rx
     input  logic       pack_ready,
     output pack_beat_t pack_beat,
 
-    output logic pkt_accepted,
-    output logic drop_meta,
-    output logic drop_not_ready,
-    output logic drop_admission,
-    output logic aborted
+    output logic                        pkt_accepted,
+    output logic                        drop_meta,
+    output logic                        drop_not_ready,
+    output logic                        drop_admission,
+    output logic                        aborted,
+    output logic [lps_pkg::CLASS_W-1:0] event_class,
+    output logic [       PKT_LEN_W-1:0] event_length
 );
 
   // ===========================================================================
   // Constants
   // ===========================================================================
 
-  localparam int unsigned DEPTH = 3;
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned QUEUE_DEPTH = DEPTH - 1;
-  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam logic [BYTES_W-1:0] FULL_BEAT = BYTES_W'(BEAT_BYTES);
 
   typedef enum logic [1:0] {
@@ -90,13 +88,11 @@ module lps_itm_rx
   logic                        push;
   logic                        pop;
   logic                        handed;
-  logic                        body_handed;
+  logic                        end_leaving;
   logic                        pop_early;
-  logic                        answering;
   logic                        flow_room;
   logic                        owed;
   logic                        start_clear;
-  logic      [    COUNT_W-1:0] beat_count;
   logic      [      VOQ_W-1:0] start_voq;
   logic      [PKT_CELLS_W-1:0] start_cells;
 
@@ -107,12 +103,10 @@ module lps_itm_rx
 
   // A start beat is taken only once every beat of the packet before it has
   // left for the packer, so that its admission is decided in the next cycle
-  // against that packet's end. Body beats are held while the packer is, so
-  // no backlog is left to hold the next start beat once the write buffer has
-  // room again. The answer of qm is kept off pkt_ready, so the end beat of a
-  // one-beat packet and the beat behind a start beat waiting for its answer
-  // are judged without it.
-  assign start_clear = !owed || body_handed;
+  // against that packet's end. A beat is taken only into an empty beat
+  // register or one that leaves in the same cycle, so no backlog is left to
+  // hold the next start beat once the write buffer has room again.
+  assign start_clear = !owed || end_leaving;
   assign pkt_ready = running &&
                      (in_state == IN_IDLE ? start_age == 2'd2 && start_clear :
                       in_state == IN_DROP || flow_room);
@@ -177,11 +171,19 @@ module lps_itm_rx
       overrun        <= 1'b0;
       drop_meta      <= 1'b0;
       drop_not_ready <= 1'b0;
+      event_class    <= '0;
+      event_length   <= '0;
     end else begin
       running        <= 1'b1;
       drop_meta      <= start && meta_bad;
       drop_not_ready <= start && !meta_bad && not_ready;
       owed           <= (owed && !handed) || keep_start;
+
+      // class and length field of the packet counted by the events
+      if (start) begin
+        event_class  <= pkt_beat.meta.tclass;
+        event_length <= pkt_beat.meta.length;
+      end
 
       if (start) start_age <= '0;
       else if (start_age != 2'd2) start_age <= start_age + 1'b1;
@@ -210,19 +212,12 @@ module lps_itm_rx
   end
 
   // ===========================================================================
-  // Beat queue
+  // Beat register
   // ===========================================================================
 
-  pack_beat_t               beat_queue  [QUEUE_DEPTH];
-  pack_beat_t               arriving;
-  pack_beat_t               head_beat;
-  logic                     head_valid;
-  logic                     load_head;
-  logic                     queue_push;
-  logic                     queue_pop;
-  logic       [COUNT_W-1:0] queue_count;
-  logic       [QUEUE_W-1:0] beat_head;
-  logic       [QUEUE_W-1:0] beat_tail;
+  pack_beat_t arriving;
+  pack_beat_t head_beat;
+  logic       head_valid;
 
   always_comb begin
     arriving         = '0;
@@ -235,30 +230,15 @@ module lps_itm_rx
     arriving.length  = at_start ? pkt_beat.meta.length : pkt_length;
   end
 
-  // The head of the queue sits in its own register, so that the beat to the
-  // packer leaves a flop. The queue behind it is bypassed when empty.
   always_ff @(posedge clk) begin
-    if (queue_push) beat_queue[beat_tail] <= arriving;
-    if (load_head) head_beat <= queue_count != '0 ? beat_queue[beat_head] : arriving;
+    if (push) head_beat <= arriving;
   end
-
-  assign load_head  = !head_valid || pop;
-  assign queue_pop  = load_head && queue_count != '0;
-  assign queue_push = push && !(load_head && queue_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_head   <= '0;
-      beat_tail   <= '0;
-      queue_count <= '0;
-      beat_count  <= '0;
-      head_valid  <= 1'b0;
+      head_valid <= 1'b0;
     end else begin
-      if (queue_pop) beat_head <= beat_head == QUEUE_W'(QUEUE_DEPTH - 1) ? '0 : beat_head + 1'b1;
-      if (queue_push) beat_tail <= beat_tail == QUEUE_W'(QUEUE_DEPTH - 1) ? '0 : beat_tail + 1'b1;
-      queue_count <= queue_count + COUNT_W'(queue_push) - COUNT_W'(queue_pop);
-      beat_count  <= beat_count + COUNT_W'(push) - COUNT_W'(pop);
-      if (load_head) head_valid <= queue_count != '0 || push;
+      head_valid <= push || (head_valid && !pop);
     end
   end
 
@@ -341,14 +321,14 @@ module lps_itm_rx
     endcase
   end
 
+  // The answer of qm is kept off pkt_ready, so a start beat answered in this
+  // cycle is counted as leaving only while the packer is ready for it.
   assign handed = pop && head_beat.eop;
-  assign answering = head_valid && out_state == OUT_IDLE && !decision_held;
   assign pop_early = head_valid && (out_state == OUT_DISCARD || (out_state == OUT_FORWARD && pack_ready) ||
-                                    (out_state == OUT_IDLE && decision_held && !start_sent &&
-                                     (!decision_admit || pack_ready)));
-  assign flow_room = beat_count == '0 || (beat_count < COUNT_W'(DEPTH) && (pop_early || answering));
-  assign body_handed = head_valid && head_beat.eop &&
-                       (out_state == OUT_DISCARD || (out_state == OUT_FORWARD && pack_ready));
+                                    (out_state == OUT_IDLE && !start_sent &&
+                                     ((decision_held && !decision_admit) || pack_ready)));
+  assign flow_room = !head_valid || pop_early;
+  assign end_leaving = pop_early && head_beat.eop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -378,20 +358,18 @@ module lps_itm_rx
   a_start_spacing :
   assert property (start |=> !start ##1 !start);
 
-  a_queue_no_overflow :
-  assert property (queue_push |-> queue_count < COUNT_W'(QUEUE_DEPTH) || queue_pop);
+  a_push_room :
+  assert property (push |-> !head_valid || pop);
 
   a_pop_foreseen :
   assert property (pop_early |-> pop);
 
   a_answer_due :
-  assert property (answering |-> adm_rsp.valid || !head_beat.sop);
-
-  a_count_matches :
-  assert property (beat_count == queue_count + COUNT_W'(head_valid));
+  assert property (head_valid && out_state == OUT_IDLE && !decision_held |->
+                   adm_rsp.valid || !head_beat.sop);
 
   a_start_alone :
-  assert property (keep_start |-> beat_count == '0 || (beat_count == COUNT_W'(1) && handed));
+  assert property (keep_start |-> !head_valid || handed);
 
   a_claim_cells :
   assert property (keep_start |-> start_cells == lps_itm_pkt_cells(pkt_beat.meta.length));
