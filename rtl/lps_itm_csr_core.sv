@@ -52,14 +52,25 @@ module lps_itm_csr_core
   localparam logic [9:0] WORD_ADM_CLASS0 = 10'h014;
   localparam logic [9:0] WORD_ADM_CLASS3 = 10'h017;
   localparam logic [9:0] WORD_COUNT_FIRST = 10'h040;
+  localparam logic [9:0] WORD_CLASS_FIRST = 10'h060;
 
-  localparam int unsigned COUNTERS = 18;
+  localparam int unsigned COUNTERS = 19;
   localparam int unsigned COUNT_SEL_W = $clog2(COUNTERS);
   localparam int unsigned STEP_W = 2;
   localparam int unsigned IRQ_W = 3;
   localparam int unsigned CLASSES = 4;
+  localparam int unsigned CLASS_KINDS = 4;
+  localparam int unsigned CLASS_COUNTERS = CLASSES * CLASS_KINDS;
+  localparam int unsigned CLASS_SEL_W = $clog2(CLASS_COUNTERS);
 
   localparam logic [9:0] WORD_COUNT_LAST = WORD_COUNT_FIRST + 10'(COUNTERS - 1);
+  localparam logic [9:0] WORD_CLASS_LAST = WORD_CLASS_FIRST + 10'(CLASS_COUNTERS - 1);
+
+  // class counter kinds, at 0x180 + 16c + 4k
+  localparam int unsigned KIND_PKT_ACCEPTED = 0;
+  localparam int unsigned KIND_BYTE_ACCEPTED = 1;
+  localparam int unsigned KIND_PKT_DROPPED = 2;
+  localparam int unsigned KIND_BYTE_DROPPED = 3;
 
   localparam lps_itm_settings_t SETTINGS_RESET = '{
       enable: 1'b0,
@@ -133,20 +144,24 @@ module lps_itm_csr_core
 
   logic [            9:0] word;
   logic [COUNT_SEL_W-1:0] count_index;
+  logic [CLASS_SEL_W-1:0] class_index;
   logic                   aligned;
   logic                   register_hit;
   logic                   count_hit;
+  logic                   class_hit;
   logic                   mapped;
   logic [           31:0] lane_mask;
 
   assign word = access.addr[11:2];
   assign count_index = COUNT_SEL_W'(word - WORD_COUNT_FIRST);
+  assign class_index = CLASS_SEL_W'(word - WORD_CLASS_FIRST);
   assign aligned = (access.addr[1:0] == 2'b00);
 
   assign register_hit = (word <= WORD_VOQ_PAGES) ||
                         (word >= WORD_ADM_CLASS0 && word <= WORD_ADM_CLASS3);
   assign count_hit = (word >= WORD_COUNT_FIRST) && (word <= WORD_COUNT_LAST);
-  assign mapped = aligned && (register_hit || count_hit);
+  assign class_hit = (word >= WORD_CLASS_FIRST) && (word <= WORD_CLASS_LAST);
+  assign mapped = aligned && (register_hit || count_hit || class_hit);
 
   assign lane_mask = {
     {8{access.strb[3]}}, {8{access.strb[2]}}, {8{access.strb[1]}}, {8{access.strb[0]}}
@@ -160,33 +175,30 @@ module lps_itm_csr_core
   logic            [COUNTERS-1:0][STEP_W-1:0] count_step;
   logic            [COUNTERS-1:0][      31:0] count;
 
-  // counter k sits at 0x100 + 4k, in the order of the register map
-  function automatic logic [COUNTERS-1:0][STEP_W-1:0] event_steps(input lps_itm_events_t e);
-    return {
-      STEP_W'(e.dram_read_err),
-      STEP_W'(e.dram_write_err),
-      STEP_W'(e.lock_lost),
-      STEP_W'(e.grant_missing),
-      STEP_W'(e.grant_seq),
-      STEP_W'(e.grant_crc),
-      e.null_read_err,
-      e.null_phantom,
-      e.null_late,
-      e.cell_departed,
-      e.cell_announced,
-      STEP_W'(e.early_close),
-      STEP_W'(e.cell_closed),
-      STEP_W'(e.aborted),
-      STEP_W'(e.drop_admission),
-      STEP_W'(e.drop_not_ready),
-      STEP_W'(e.drop_meta),
-      STEP_W'(e.pkt_accepted)
-    };
-  endfunction
-
   // Events are registered once on entry, because they come from every unit
   // and the 32-bit adds leave no room for their wiring in the same cycle.
-  assign count_step = event_steps(events_q);
+  // Counter k sits at 0x100 + 4k.
+  assign count_step = {
+    STEP_W'(events_q.cell_written),
+    STEP_W'(events_q.dram_read_err),
+    STEP_W'(events_q.dram_write_err),
+    STEP_W'(events_q.lock_lost),
+    STEP_W'(events_q.grant_missing),
+    STEP_W'(events_q.grant_seq),
+    STEP_W'(events_q.grant_crc),
+    events_q.null_read_err,
+    events_q.null_phantom,
+    events_q.null_late,
+    events_q.cell_departed,
+    events_q.cell_announced,
+    STEP_W'(events_q.early_close),
+    STEP_W'(events_q.cell_closed),
+    STEP_W'(events_q.aborted),
+    STEP_W'(events_q.drop_admission),
+    STEP_W'(events_q.drop_not_ready),
+    STEP_W'(events_q.drop_meta),
+    STEP_W'(events_q.pkt_accepted)
+  };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,6 +207,47 @@ module lps_itm_csr_core
     end else begin
       events_q <= events;
       for (int k = 0; k < COUNTERS; k++) count[k] <= count[k] + 32'(count_step[k]);
+    end
+  end
+
+  // ===========================================================================
+  // Class counters
+  // ===========================================================================
+
+  logic [       CLASSES-1:0]       class_select;
+  logic                            packet_dropped;
+  logic [       CLASSES-1:0]       class_accepted;
+  logic [       CLASSES-1:0]       class_dropped;
+  logic [     PKT_LEN_W-1:0]       class_length;
+  logic [CLASS_COUNTERS-1:0][31:0] class_count;
+
+  assign class_select   = CLASSES'(1) << events_q.pkt_class;
+  assign packet_dropped = events_q.drop_meta || events_q.drop_not_ready || events_q.drop_admission;
+
+  // The step is registered once more so that the byte adds start from flops.
+  // A read may see a count one cycle older, which the map allows.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      class_accepted <= '0;
+      class_dropped  <= '0;
+      class_length   <= '0;
+      class_count    <= '0;
+    end else begin
+      class_accepted <= class_select & {CLASSES{events_q.pkt_accepted}};
+      class_dropped  <= class_select & {CLASSES{packet_dropped}};
+      class_length   <= events_q.pkt_length;
+      for (int c = 0; c < CLASSES; c++) begin
+        class_count[CLASS_KINDS*c+KIND_PKT_ACCEPTED] <=
+            class_count[CLASS_KINDS*c+KIND_PKT_ACCEPTED] + 32'(class_accepted[c]);
+        class_count[CLASS_KINDS*c+KIND_BYTE_ACCEPTED] <=
+            class_count[CLASS_KINDS*c+KIND_BYTE_ACCEPTED] +
+            (class_accepted[c] ? 32'(class_length) : 32'd0);
+        class_count[CLASS_KINDS*c+KIND_PKT_DROPPED] <=
+            class_count[CLASS_KINDS*c+KIND_PKT_DROPPED] + 32'(class_dropped[c]);
+        class_count[CLASS_KINDS*c+KIND_BYTE_DROPPED] <=
+            class_count[CLASS_KINDS*c+KIND_BYTE_DROPPED] +
+            (class_dropped[c] ? 32'(class_length) : 32'd0);
+      end
     end
   end
 
@@ -283,7 +336,9 @@ module lps_itm_csr_core
     if (!rst_n) begin
       current <= '0;
     end else if (select) begin
-      current <= count_hit ? count[count_index] : register_rdata;
+      if (count_hit) current <= count[count_index];
+      else if (class_hit) current <= class_count[class_index];
+      else current <= register_rdata;
     end
   end
 
@@ -447,6 +502,12 @@ module lps_itm_csr_core
   a_frozen_while_enabled :
   assert property (settings.enable |=> $stable(
       {settings.grant_delay, settings.dram_base, settings.dram_pages}
+  ));
+
+  // one packet decided per cycle, so one class step
+  a_one_packet_event :
+  assert property ($onehot0(
+      {events_q.pkt_accepted, events_q.drop_meta, events_q.drop_not_ready, events_q.drop_admission}
   ));
 
   a_voq_window_inside :

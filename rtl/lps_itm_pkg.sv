@@ -405,24 +405,27 @@ package lps_itm_pkg;
 
   // per-cycle event counts, core units to lps_itm_csr
   typedef struct packed {
-    logic       pkt_accepted;
-    logic       drop_meta;
-    logic       drop_not_ready;
-    logic       drop_admission;
-    logic       aborted;
-    logic       cell_closed;
-    logic       early_close;
-    logic [1:0] cell_announced;
-    logic [1:0] cell_departed;
-    logic [1:0] null_late;
-    logic [1:0] null_phantom;
-    logic [1:0] null_read_err;
-    logic       grant_crc;
-    logic       grant_seq;
-    logic       grant_missing;
-    logic       lock_lost;
-    logic       dram_write_err;
-    logic       dram_read_err;
+    logic                 pkt_accepted;
+    logic                 drop_meta;
+    logic                 drop_not_ready;
+    logic                 drop_admission;
+    logic                 aborted;
+    logic                 cell_closed;
+    logic                 early_close;
+    logic [1:0]           cell_announced;
+    logic [1:0]           cell_departed;
+    logic [1:0]           null_late;
+    logic [1:0]           null_phantom;
+    logic [1:0]           null_read_err;
+    logic                 grant_crc;
+    logic                 grant_seq;
+    logic                 grant_missing;
+    logic                 lock_lost;
+    logic                 dram_write_err;
+    logic                 dram_read_err;
+    logic                 cell_written;
+    logic [CLASS_W-1:0]   pkt_class;       // start beat of the packet
+    logic [PKT_LEN_W-1:0] pkt_length;      // accepted or dropped here
   } lps_itm_events_t;
 
   // VOQ status window read, lps_itm_csr to lps_itm_qm and lps_itm_fetch

@@ -169,7 +169,9 @@ module lps_itm_top
       .drop_meta     (events.drop_meta),
       .drop_not_ready(events.drop_not_ready),
       .drop_admission(events.drop_admission),
-      .aborted       (events.aborted)
+      .aborted       (events.aborted),
+      .event_class   (events.pkt_class),
+      .event_length  (events.pkt_length)
   );
 
   lps_itm_pack #(
@@ -274,6 +276,8 @@ module lps_itm_top
       .write_err    (events.dram_write_err),
       .read_err     (events.dram_read_err)
   );
+
+  assign events.cell_written = m_axi_bvalid && m_axi_bready && m_axi_b.resp == AXI_RESP_OKAY;
 
   // ===========================================================================
   // Control link, fetch and departure

@@ -60,8 +60,43 @@ extern "C" {
 #define LPS_ITM_CNT_LOCK_LOST         0x13Cu
 #define LPS_ITM_CNT_DRAM_WRITE_ERR    0x140u
 #define LPS_ITM_CNT_DRAM_READ_ERR     0x144u
+#define LPS_ITM_CNT_CELL_WRITTEN      0x148u
 
-#define LPS_ITM_COUNTERS              18u
+#define LPS_ITM_COUNTERS              19u
+
+/* --------------------------------------------------------------------------
+ * Class counters, 32 bits, read only and wrapping
+ * -------------------------------------------------------------------------- */
+
+#define LPS_ITM_CNT_C0_PKT_ACCEPTED   0x180u
+#define LPS_ITM_CNT_C0_BYTE_ACCEPTED  0x184u
+#define LPS_ITM_CNT_C0_PKT_DROPPED    0x188u
+#define LPS_ITM_CNT_C0_BYTE_DROPPED   0x18Cu
+#define LPS_ITM_CNT_C1_PKT_ACCEPTED   0x190u
+#define LPS_ITM_CNT_C1_BYTE_ACCEPTED  0x194u
+#define LPS_ITM_CNT_C1_PKT_DROPPED    0x198u
+#define LPS_ITM_CNT_C1_BYTE_DROPPED   0x19Cu
+#define LPS_ITM_CNT_C2_PKT_ACCEPTED   0x1A0u
+#define LPS_ITM_CNT_C2_BYTE_ACCEPTED  0x1A4u
+#define LPS_ITM_CNT_C2_PKT_DROPPED    0x1A8u
+#define LPS_ITM_CNT_C2_BYTE_DROPPED   0x1ACu
+#define LPS_ITM_CNT_C3_PKT_ACCEPTED   0x1B0u
+#define LPS_ITM_CNT_C3_BYTE_ACCEPTED  0x1B4u
+#define LPS_ITM_CNT_C3_PKT_DROPPED    0x1B8u
+#define LPS_ITM_CNT_C3_BYTE_DROPPED   0x1BCu
+
+#define LPS_ITM_CLASSES               4u
+#define LPS_ITM_CNT_CLASS_BASE        0x180u
+#define LPS_ITM_CNT_CLASS_STRIDE      0x010u
+
+/* offsets inside the block of one class */
+#define LPS_ITM_CNT_PKT_ACCEPTED_OFS  0x0u
+#define LPS_ITM_CNT_BYTE_ACCEPTED_OFS 0x4u
+#define LPS_ITM_CNT_PKT_DROPPED_OFS   0x8u
+#define LPS_ITM_CNT_BYTE_DROPPED_OFS  0xCu
+
+#define LPS_ITM_CNT_CLASS(c, offset) \
+  (LPS_ITM_CNT_CLASS_BASE + LPS_ITM_CNT_CLASS_STRIDE * (uint32_t)(c) + (uint32_t)(offset))
 
 /* --------------------------------------------------------------------------
  * Fields, as shift and mask in place
