@@ -173,8 +173,59 @@ const char* counter_name(Counter counter) {
       "CNT_ABORT",         "CNT_CELL_CLOSED",    "CNT_EARLY_CLOSE",    "CNT_CELL_ANNOUNCED",
       "CNT_CELL_DEPARTED", "CNT_NULL_LATE",      "CNT_NULL_PHANTOM",   "CNT_NULL_READ_ERR",
       "CNT_GRANT_CRC",     "CNT_GRANT_SEQ",      "CNT_GRANT_MISSING",  "CNT_LOCK_LOST",
-      "CNT_DRAM_WRITE_ERR", "CNT_DRAM_READ_ERR"};
+      "CNT_DRAM_WRITE_ERR", "CNT_DRAM_READ_ERR",  "CNT_CELL_WRITTEN"};
   return counter >= 0 && counter < CNT_COUNT ? names[counter] : "?";
+}
+
+const char* class_counter_name(ClassCounter counter) {
+  static const char* const names[CLASS_COUNTERS] = {"PKT_ACCEPTED", "BYTE_ACCEPTED", "PKT_DROPPED",
+                                                    "BYTE_DROPPED"};
+  return counter >= 0 && counter < CLASS_COUNTERS ? names[counter] : "?";
+}
+
+// =============================================================================
+// Read predictions
+// =============================================================================
+
+bool ReadPrediction::allows(uint32_t value) const {
+  for (const std::vector<FieldRange>& fields : alternatives) {
+    uint32_t covered = 0;
+    bool inside = true;
+    for (const FieldRange& field : fields) {
+      uint32_t part = (value >> field.shift) & field.mask;
+      covered |= field.mask << field.shift;
+      uint32_t span = (field.high - field.low) & field.mask;
+      inside &= ((part - field.low) & field.mask) <= span;
+    }
+    if (inside && (value & ~covered) == 0) return true;
+  }
+  return false;
+}
+
+std::string ReadPrediction::text(bool decimal) const {
+  if (!mapped) return "pslverr";
+  std::ostringstream out;
+  for (size_t index = 0; index < alternatives.size(); ++index) {
+    if (index > 0) out << " or ";
+    const std::vector<FieldRange>& fields = alternatives[index];
+    if (fields.size() == 1 && fields[0].shift == 0) {
+      if (decimal) out << fields[0].low;
+      else out << hex(fields[0].low);
+      if (fields[0].high != fields[0].low) out << " to " << (decimal ? std::to_string(fields[0].high) : hex(fields[0].high));
+      continue;
+    }
+    out << "{";
+    for (size_t part = 0; part < fields.size(); ++part) {
+      const FieldRange& field = fields[part];
+      int width = 0;
+      while (width < 32 && ((field.mask >> width) & 1)) ++width;
+      out << (part ? ", " : "") << field.shift + width - 1 << ":" << field.shift << " " << hex(field.low);
+      if (field.high != field.low) out << " to " << hex(field.high);
+    }
+    out << "}";
+  }
+  if (alternatives.empty()) out << "nothing";
+  return out.str();
 }
 
 // =============================================================================
@@ -226,6 +277,25 @@ struct CardModel::Impl {
   struct BucketSetting { uint64_t first; uint64_t last; int rate; int depth; };
 
   struct RegisterWrite { uint64_t first; uint64_t last; uint32_t data; };
+
+  // A register write takes effect in one cycle of first to last. An event
+  // at cycle e uses the new value when the switch is at or before e.
+  struct Change {
+    uint64_t first;
+    uint64_t last;
+    uint32_t after;
+    size_t new_from_packet;                     // packets from this id on see it
+  };
+
+  // a class counter step of a known amount
+  struct Amount { uint64_t earliest; uint64_t latest; uint32_t amount; };
+
+  // admission registers as one packet's decision sees them
+  struct Admission {
+    int reserve = 0;
+    std::array<uint32_t, 4> cap{};
+    std::array<int, 4> alpha{};
+  };
 
   struct EarlyClose { uint64_t earliest; uint64_t written; };
 
@@ -353,9 +423,28 @@ struct CardModel::Impl {
   std::vector<EarlyClose> early_closes;
   std::vector<EndBeat> end_beats;
 
-  // register writes and per-VOQ count changes for the reads
+  // register file, writes and per-VOQ count changes for the reads
+  std::map<uint32_t, uint32_t> start_value;
+  std::map<uint32_t, uint32_t> written;
+  std::map<uint32_t, std::vector<Change>> changes;
+  std::vector<std::pair<uint32_t, size_t>> admission_changes;   // address, change index
   std::vector<RegisterWrite> irq_clears;
-  std::vector<RegisterWrite> voq_selects;
+
+  // write whose access has started and not yet ended
+  struct OpenWrite {
+    bool active = false;
+    uint64_t first = 0;
+    uint32_t address = 0;
+    int change = -1;                            // in changes[address], -1 when none recorded
+    int clear = -1;                             // in irq_clears
+    uint32_t before = 0;                        // register as written before it
+  };
+  OpenWrite open_write;
+
+  // branches made for a write whose cycle decides an outcome, and whether
+  // this one turned out impossible
+  std::vector<std::shared_ptr<Impl>> spawned;
+  bool dead = false;
   std::vector<std::vector<Delta>> claim_delta;
   std::vector<std::vector<Delta>> occupancy_delta;
   std::vector<std::vector<Delta>> page_delta;
@@ -363,8 +452,23 @@ struct CardModel::Impl {
   // counters and their event windows
   uint32_t count[CNT_COUNT] = {};
   std::vector<Event> count_events[CNT_COUNT];
+  uint32_t class_count[4][CLASS_COUNTERS] = {};
+  std::vector<Amount> class_events[4][CLASS_COUNTERS];
 
   explicit Impl(const Settings& settings) : s(settings) {
+    start_value[0x00C] = static_cast<uint32_t>(s.grant_delay);
+    start_value[0x010] = static_cast<uint32_t>(s.flush_timeout);
+    start_value[0x014] = static_cast<uint32_t>(s.bucket_rate | (s.bucket_depth << 8));
+    start_value[0x018] = static_cast<uint32_t>(s.dram_base) & 0xFFFFF000u;
+    start_value[0x01C] = static_cast<uint32_t>(s.dram_base >> 32) & 0xFFu;
+    start_value[0x020] = static_cast<uint32_t>(s.dram_pages);
+    start_value[0x024] = static_cast<uint32_t>(s.adm_reserve);
+    start_value[0x028] = static_cast<uint32_t>(s.lock_loss);
+    start_value[0x030] = 0;
+    start_value[0x034] = 0;
+    for (int tclass = 0; tclass < 4; ++tclass)
+      start_value[0x050 + 4 * tclass] = (s.cap[tclass] & 0x7FFFFu) | (uint32_t(s.alpha[tclass] & 0xF) << 24);
+    written = start_value;
     voqs = s.outputs * 4;
     slot_voq.resize(kVoqSpace);
     pack_voq.resize(kVoqSpace);
@@ -409,6 +513,11 @@ struct CardModel::Impl {
     count_events[counter].push_back({earliest, latest});
   }
 
+  void class_step(int tclass, ClassCounter counter, uint64_t earliest, uint64_t latest, uint32_t amount) {
+    class_count[tclass][counter] += amount;
+    class_events[tclass][counter].push_back({earliest, latest, amount});
+  }
+
   void raise(int bit, uint64_t cycle) {
     irq |= 1u << bit;
     irq_cycles[bit].push_back(cycle);
@@ -426,6 +535,120 @@ struct CardModel::Impl {
     return enable_slot * kPhases + s.dram_pages + 8;
   }
 
+  // ---------------------------------------------------------------------------
+  // Register timeline
+  // ---------------------------------------------------------------------------
+
+  // Value for an event at the cycle. A write whose window holds the cycle is
+  // taken as not yet in effect and its index given in ambiguous.
+  uint32_t value_for(uint32_t address, uint64_t cycle, int* ambiguous = nullptr) const {
+    if (ambiguous != nullptr) *ambiguous = -1;
+    uint32_t value = start_value.at(address);
+    auto list = changes.find(address);
+    if (list == changes.end()) return value;
+    for (size_t index = 0; index < list->second.size(); ++index) {
+      const Change& change = list->second[index];
+      if (change.last <= cycle) {
+        value = change.after;
+        continue;
+      }
+      if (change.first <= cycle && ambiguous != nullptr) *ambiguous = static_cast<int>(index);
+      break;
+    }
+    return value;
+  }
+
+  // Every value the register can hold in some cycle of first to last
+  std::vector<uint32_t> values_in(uint32_t address, uint64_t first, uint64_t last) const {
+    std::vector<uint32_t> values;
+    uint32_t value = start_value.at(address);
+    auto list = changes.find(address);
+    if (list != changes.end()) {
+      for (const Change& change : list->second) {
+        if (change.last <= first) {
+          value = change.after;
+          continue;
+        }
+        if (change.first > last) break;
+        values.push_back(value);
+        value = change.after;
+      }
+    }
+    values.push_back(value);
+    std::sort(values.begin(), values.end());
+    values.erase(std::unique(values.begin(), values.end()), values.end());
+    return values;
+  }
+
+  // Splits the model at a write whose window holds the cycle. This copy
+  // takes the old value at the cycle and the branch the new one, and the
+  // outputs that follow decide between them.
+  void branch(uint32_t address, size_t index, uint64_t cycle) {
+    std::shared_ptr<Impl> copy = std::make_shared<Impl>(*this);
+    copy->spawned.clear();
+    copy->changes[address][index].last = cycle;
+    changes[address][index].first = cycle + 1;
+    spawned.push_back(copy);
+  }
+
+  static void apply_admission(Admission& admission, uint32_t address, uint32_t value) {
+    if (address == 0x024) {
+      admission.reserve = static_cast<int>(value & 0x7FFF);
+      return;
+    }
+    int tclass = static_cast<int>((address - 0x050) / 4);
+    admission.cap[tclass] = value & 0x7FFFF;
+    admission.alpha[tclass] = static_cast<int>((value >> 24) & 0xF);
+  }
+
+  // Admission registers that the decision of packet id can see: the first
+  // option takes every write of the window as not yet in effect, each next
+  // one takes one more, in write order.
+  std::vector<Admission> admission_options(const Packet& packet, size_t id,
+                                           std::vector<std::pair<uint32_t, size_t>>& open) const {
+    Admission base;
+    base.reserve = s.adm_reserve;
+    base.cap = s.cap;
+    base.alpha = s.alpha;
+    uint64_t earliest = packet.start_cycle;
+    uint64_t latest = packet.start_cycle + kDecideCycles;
+    for (const auto& ref : admission_changes) {
+      const Change& change = changes.at(ref.first)[ref.second];
+      if (change.last <= earliest || change.new_from_packet <= id) {
+        for (const auto& held : open) apply_admission(base, held.first, changes.at(held.first)[held.second].after);
+        open.clear();
+        apply_admission(base, ref.first, change.after);
+        continue;
+      }
+      if (change.first > latest) break;
+      open.push_back(ref);
+    }
+    std::vector<Admission> options = {base};
+    for (const auto& ref : open) {
+      Admission next = options.back();
+      apply_admission(next, ref.first, changes.at(ref.first)[ref.second].after);
+      options.push_back(next);
+    }
+    return options;
+  }
+
+  // Fewest FLUSH_TIMEOUT slots in effect in some cycle of the slot
+  uint64_t timeout_low(uint64_t slot) const {
+    std::vector<uint32_t> values = values_in(0x010, slot * kPhases, slot * kPhases + kPhases - 1);
+    return values.front();
+  }
+
+  // A cell closed by the sweep was seen open for the timeout in effect at
+  // some visit between its opening and its write.
+  bool sweep_possible(uint64_t open_cycle, uint64_t write_cycle) const {
+    uint64_t opened = slot_of(open_cycle);
+    for (uint64_t slot = slot_of(write_cycle); slot >= opened; --slot) {
+      if (slot - opened >= timeout_low(slot)) return true;
+      if (slot == 0) break;
+    }
+    return false;
+  }
+
   // ===========================================================================
   // Slot path
   // ===========================================================================
@@ -437,7 +660,7 @@ struct CardModel::Impl {
       egress_in.erase(egress_in.begin(), egress_in.upper_bound(slot));
     }
     switch (phase_of(cycle)) {
-      case 0: receive(slot); check_outputs(slot); break;
+      case 0: branch_lock_loss(slot); receive(slot); check_outputs(slot); break;
       case 2: count_pending(slot); break;
       case 3: depart(slot, 0, cycle); break;
       case 4: depart(slot, 1, cycle); break;
@@ -448,6 +671,42 @@ struct CardModel::Impl {
   }
 
   // ---- receipt, lock and delay line ----
+
+  enum Receipt : int {
+    RECEIPT_MISSING,
+    RECEIPT_CRC,
+    RECEIPT_WITHHELD,
+    RECEIPT_MARKER,
+    RECEIPT_UNLOCKED,
+    RECEIPT_ACCEPTED,
+    RECEIPT_SEQUENCE
+  };
+
+  Receipt classify(uint64_t slot, int count, const GrantIn& grant) const {
+    if (!grant.valid) return RECEIPT_MISSING;
+    if (!lps::crc_ok(grant.word)) return RECEIPT_CRC;
+    if (withheld(slot)) return RECEIPT_WITHHELD;
+    lps::GrantWord word = lps::GrantWord::unpack(grant.word);
+    if (word.marker) return RECEIPT_MARKER;
+    if (!locked) return RECEIPT_UNLOCKED;
+    return word.seq == count ? RECEIPT_ACCEPTED : RECEIPT_SEQUENCE;
+  }
+
+  // A sequence error in the window of a LOCK_LOSS write whose old and new
+  // values disagree on the loss of lock splits the model.
+  void branch_lock_loss(uint64_t slot) {
+    if (!enabled(slot)) return;
+    auto input = grant_in.find(slot);
+    if (input == grant_in.end()) return;
+    int count = slot > 0 ? (receive_count + 1) & 0xFF : receive_count;
+    if (classify(slot, count, input->second) != RECEIPT_SEQUENCE) return;
+    uint64_t cycle = slot * kPhases;
+    int index = -1;
+    int before = static_cast<int>(value_for(0x028, cycle, &index));
+    if (index < 0) return;
+    int after = static_cast<int>(changes[0x028][index].after);
+    if ((error_run + 1 >= before) != (error_run + 1 >= after)) branch(0x028, index, cycle);
+  }
 
   void receive(uint64_t slot) {
     uint64_t cycle = slot * kPhases;
@@ -464,23 +723,29 @@ struct CardModel::Impl {
         grant = input->second;
       }
       lps::GrantWord word = lps::GrantWord::unpack(grant.word);
-      if (!grant.valid) {
-        bump(CNT_GRANT_MISSING, cycle, cycle);
-      } else if (!lps::crc_ok(grant.word)) {
-        bump(CNT_GRANT_CRC, cycle, cycle);
-      } else if (withheld(slot)) {
-        // refused, position missed
-      } else if (word.marker) {
-        row.accepted = true;
-        locked = true;
-        ever_locked = true;
-        lock_slot = slot;
-        receive_count = word.seq;
-      } else if (!locked || word.seq == receive_count) {
-        row.accepted = true;
-      } else {
-        sequence_error = true;
-        bump(CNT_GRANT_SEQ, cycle, cycle);
+      switch (classify(slot, receive_count, grant)) {
+        case RECEIPT_MISSING:
+          bump(CNT_GRANT_MISSING, cycle, cycle);
+          break;
+        case RECEIPT_CRC:
+          bump(CNT_GRANT_CRC, cycle, cycle);
+          break;
+        case RECEIPT_MARKER:
+          row.accepted = true;
+          locked = true;
+          ever_locked = true;
+          lock_slot = slot;
+          receive_count = word.seq;
+          break;
+        case RECEIPT_ACCEPTED:
+          row.accepted = true;
+          break;
+        case RECEIPT_SEQUENCE:
+          sequence_error = true;
+          bump(CNT_GRANT_SEQ, cycle, cycle);
+          break;
+        default:
+          break;
       }
       row.word = word;
       row.marker = row.accepted && word.marker;
@@ -488,7 +753,7 @@ struct CardModel::Impl {
 
     // lock loss
     if (row.accepted) error_run = 0;
-    if (sequence_error && ++error_run >= s.lock_loss) {
+    if (sequence_error && ++error_run >= static_cast<int>(value_for(0x028, cycle))) {
       error_run = 0;
       locked = false;
       withhold_first = slot + 1;
@@ -783,6 +1048,8 @@ struct CardModel::Impl {
     if (err) {
       bump(CNT_DRAM_WRITE_ERR, cycle, cycle);
       raise(0, cycle);
+    } else {
+      bump(CNT_CELL_WRITTEN, cycle, cycle);
     }
     if (writes[id].voq >= 0) records.push_back(id);
     expect(records.size() <= static_cast<size_t>(s.record_depth), cycle,
@@ -851,7 +1118,7 @@ struct CardModel::Impl {
   // Departures that left before the start beat's slot u (decided in u - 2
   // or earlier) are seen. Those decided in u - 1 to u + 1 may be, because
   // a departure in slot u can mean its decision or its cell leaving.
-  Verdict admit(const Packet& packet, bool late_view) {
+  Verdict admit(const Packet& packet, bool late_view, const Admission& admission) {
     if (packet.out_port >= s.outputs || packet.length < kLenMin || packet.length > kLenMax)
       return VERDICT_DROP_META;
     if (!enabled(slot_of(packet.start_cycle)) || packet.start_cycle < ready_at())
@@ -868,9 +1135,9 @@ struct CardModel::Impl {
       free += returned_by(seen);
       claim -= departed_by(voq, seen);
     }
-    int tclass = packet.tclass;
-    bool good = free - pages >= s.adm_reserve && claim + cells <= long(s.cap[tclass]) &&
-                claim + cells <= (free << s.alpha[tclass]);
+    int tclass = packet.tclass & 3;
+    bool good = free - pages >= admission.reserve && claim + cells <= long(admission.cap[tclass]) &&
+                claim + cells <= (free << admission.alpha[tclass]);
     return good ? VERDICT_ADMIT : VERDICT_DROP_ADMISSION;
   }
 
@@ -882,17 +1149,45 @@ struct CardModel::Impl {
       int voq = packet.out_port * 4 + packet.tclass;
       if (record.verdict == VERDICT_PENDING) {
         if (!finishing && next_cycle < (slot_of(packet.start_cycle) + 1) * kPhases) return;
-        Verdict early = admit(packet, false);
-        Verdict late = admit(packet, true);
-        if (early == late) {
-          record.verdict = early;
+
+        // verdicts under every admission setting and departure view allowed
+        std::vector<std::pair<uint32_t, size_t>> open;
+        std::vector<Admission> options = admission_options(packet, packet_next, open);
+        std::vector<std::pair<size_t, Verdict>> outcomes;
+        bool same = true;
+        for (size_t option = 0; option < options.size(); ++option) {
+          for (bool late_view : {false, true}) {
+            outcomes.push_back({option, admit(packet, late_view, options[option])});
+            same &= outcomes.back().second == outcomes.front().second;
+          }
+        }
+        if (same) {
+          record.verdict = outcomes.front().second;
         } else {
           int found = admitted_by_writes(voq, packet);
           if (found < 0) return;
           record.verdict = found ? VERDICT_ADMIT : VERDICT_DROP_ADMISSION;
+
+          // a verdict only the new values give places the switch before it
+          size_t least = options.size();
+          for (const auto& outcome : outcomes)
+            if (outcome.second == record.verdict) least = std::min(least, outcome.first);
+          for (size_t k = 0; k < least && k < open.size(); ++k) {
+            Change& change = changes[open[k].first][open[k].second];
+            change.new_from_packet = std::min(change.new_from_packet, packet_next);
+          }
         }
         uint64_t start = packet.start_cycle;
         uint64_t decided = start + kDecideCycles;
+        int tclass = packet.tclass & 3;
+        uint32_t bytes = static_cast<uint32_t>(packet.length);
+        if (record.verdict == VERDICT_ADMIT) {
+          class_step(tclass, CLASS_PKT_ACCEPTED, start, decided, 1);
+          class_step(tclass, CLASS_BYTE_ACCEPTED, start, decided, bytes);
+        } else {
+          class_step(tclass, CLASS_PKT_DROPPED, start, decided, 1);
+          class_step(tclass, CLASS_BYTE_DROPPED, start, decided, bytes);
+        }
         switch (record.verdict) {
           case VERDICT_ADMIT:
             bump_at(CNT_PKT_ACCEPTED, start, decided);
@@ -1259,7 +1554,7 @@ struct CardModel::Impl {
       // the end beat's own slot and the next are order free, and the close
       // can be packed a cycle or two after the end beat
       bool at_end = departed_by(check->voq, slot_of(check->end_cycle) + 1) >= check->index;
-      bool swept = slot_of(check->write_cycle) >= slot_of(check->open_cycle) + s.flush_timeout;
+      bool swept = sweep_possible(check->open_cycle, check->write_cycle);
       expect(at_end || swept, check->write_cycle,
              "cell " + std::to_string(check->index) + " of VOQ " + std::to_string(check->voq) +
                  " closed early with older cells held and before its flush timeout");
@@ -1267,21 +1562,46 @@ struct CardModel::Impl {
     }
   }
 
+  // Slots from first to last that end with wbuf_cells - 1 or more writes
+  // open on AXI, in which a close can wait for room in the write buffer
+  uint64_t blocked_slots(uint64_t first, uint64_t last) const {
+    uint64_t blocked = 0;
+    for (uint64_t slot = first; slot <= last; ++slot) {
+      uint64_t cycle = slot * kPhases + kPhases - 1;
+      long issued = std::upper_bound(writes.begin(), writes.end(), cycle,
+                                     [](uint64_t at, const WriteRec& rec) { return at < rec.cycle; }) -
+                    writes.begin();
+      long answered = std::upper_bound(response_cycles.begin(), response_cycles.end(), cycle) -
+                      response_cycles.begin();
+      if (issued - answered >= s.write_cells - 1) ++blocked;
+    }
+    return blocked;
+  }
+
   // A cell open past its flush timeout is queued within 32 slots and then
-  // waits for a token, behind at most every other VOQ.
+  // waits for a token. Every token that comes in while it waits goes to an
+  // early close of another VOQ, which shows as a write, so the wait is held
+  // to two token intervals more than the writes issued since it was queued,
+  // plus the slots in which the write buffer can have been full.
   void check_flush() {
     int rate = 0;
     for (const BucketSetting& setting : bucket) rate = std::max(rate, setting.rate);
-    uint64_t bound = uint64_t(s.flush_timeout) + 32 + uint64_t(rate) * (voqs + 1) + kFlushSlack;
     uint64_t now = slot_of(next_cycle);
     for (int voq = 0; voq < voqs; ++voq) {
       PackVoq& state = pack_voq[voq];
       if (!state.open || state.stale || !state.writes.empty()) continue;
-      if (now <= slot_of(state.open_cycle) + bound) continue;
+      uint64_t timeout = values_in(0x010, state.open_cycle, next_cycle).back();
+      uint64_t queued = slot_of(state.open_cycle) + timeout + 32;
+      if (now <= queued + kFlushSlack) continue;
+      long others = writes.end() - std::lower_bound(writes.begin(), writes.end(), queued * kPhases,
+                                                    [](const WriteRec& rec, uint64_t at) { return rec.cycle < at; });
+      uint64_t bound = queued + uint64_t(rate) * uint64_t(others + 2) + kFlushSlack;
+      if (now <= bound || now <= bound + blocked_slots(queued, now)) continue;
       state.stale = true;
       fail(next_cycle, "cell " + std::to_string(state.opened - 1) + " of VOQ " + std::to_string(voq) +
-                                    " still open " + std::to_string(now - slot_of(state.open_cycle)) +
-                                    " slots after it opened");
+                           " still open " + std::to_string(now - slot_of(state.open_cycle)) +
+                           " slots after it opened, FLUSH_TIMEOUT " + std::to_string(timeout) + ", " +
+                           std::to_string(others) + " writes since it was queued");
     }
   }
 
@@ -1356,13 +1676,17 @@ struct CardModel::Impl {
   // started up to its decision cycle is settled, so that no event it can
   // have seen is still unknown. Closes are known only from their writes,
   // so reads of the close counters wait for finish().
-  bool settled(const RegisterRead& read) const {
+  bool settled(uint64_t last) const {
     if (finishing) return true;
-    if (next_cycle <= read.last + kSettleCycles) return false;
-    uint64_t horizon = read.last + kDecideCycles + kCountSlack;
+    if (next_cycle <= last + kSettleCycles) return false;
+    uint64_t horizon = last + kDecideCycles + kCountSlack;
     if (packets.empty() || packets.back().packet.start_cycle <= horizon) return false;
     if (packet_next < packets.size() && packets[packet_next].packet.start_cycle <= horizon) return false;
     return true;
+  }
+
+  static bool close_counter(uint32_t address) {
+    return address == counter_address(CNT_CELL_CLOSED) || address == counter_address(CNT_EARLY_CLOSE);
   }
 
   // Reads settle in the order they were given, apart from the close
@@ -1370,12 +1694,10 @@ struct CardModel::Impl {
   void check_registers() {
     while (!register_reads.empty()) {
       const RegisterRead& read = register_reads.front();
-      bool closes = read.address == counter_address(CNT_CELL_CLOSED) ||
-                    read.address == counter_address(CNT_EARLY_CLOSE);
-      if (closes && !finishing) {
+      if (close_counter(read.address) && !finishing) {
         final_reads.push_back(read);
       } else {
-        if (!settled(read)) return;
+        if (!settled(read.last)) return;
         check_register(read);
       }
       register_reads.pop_front();
@@ -1383,6 +1705,71 @@ struct CardModel::Impl {
     if (!finishing) return;
     for (const RegisterRead& read : final_reads) check_register(read);
     final_reads.clear();
+  }
+
+  // ---- predictions ----
+
+  static std::vector<FieldRange> exact(uint32_t value) { return {{0, 0xFFFFFFFFu, value, value}}; }
+
+  static std::string register_name(uint32_t address) {
+    static const std::map<uint32_t, const char*> names = {
+        {0x000, "BUILD_ID"},      {0x004, "CTRL"},          {0x008, "STATUS"},       {0x00C, "GRANT_DELAY"},
+        {0x010, "FLUSH_TIMEOUT"}, {0x014, "BUCKET"},        {0x018, "DRAM_BASE_LO"}, {0x01C, "DRAM_BASE_HI"},
+        {0x020, "DRAM_PAGES"},    {0x024, "ADM_RESERVE"},   {0x028, "LOCK_LOSS"},    {0x02C, "IRQ_STATUS"},
+        {0x030, "IRQ_ENABLE"},    {0x034, "VOQ_SEL"},       {0x038, "VOQ_OCC"},      {0x03C, "VOQ_CELLS"},
+        {0x040, "VOQ_PAGES"},     {0x050, "ADM_CLASS0"},    {0x054, "ADM_CLASS1"},   {0x058, "ADM_CLASS2"},
+        {0x05C, "ADM_CLASS3"}};
+    auto name = names.find(address);
+    if (name != names.end()) return name->second;
+    if (address >= 0x100 && address < counter_address(CNT_COUNT) && address % 4 == 0)
+      return counter_name(static_cast<Counter>((address - 0x100) / 4));
+    if (address >= 0x180 && address < 0x1C0 && address % 4 == 0)
+      return "CNT_C" + std::to_string((address - 0x180) / 16) + "_" +
+             class_counter_name(static_cast<ClassCounter>((address % 16) / 4));
+    return hex(address);
+  }
+
+  // version 0.1, outputs as two decimal digits
+  uint32_t build_id() const {
+    constexpr uint32_t major = 0;
+    constexpr uint32_t minor = 1;
+    uint32_t digits = static_cast<uint32_t>((s.outputs / 10) << 4 | (s.outputs % 10));
+    return 0x4C000000u | (major << 20) | (minor << 16) | (uint32_t(0x40 + s.grants) << 8) | digits;
+  }
+
+  static bool mapped(uint32_t address) {
+    if (address % 4 != 0) return false;
+    if (address <= 0x040 || (address >= 0x050 && address <= 0x05C)) return true;
+    if (address >= 0x100 && address < counter_address(CNT_COUNT)) return true;
+    return address >= 0x180 && address < 0x1C0;
+  }
+
+  // Events counted surely (latest before first) and maybe (earliest up to last)
+  std::vector<FieldRange> counter_range(Counter counter, uint64_t first, uint64_t last) const {
+    uint64_t low = 0;
+    uint64_t high = 0;
+    for (const Event& event : count_events[counter]) {
+      if (event.latest < first) ++low;
+      if (event.earliest <= last) ++high;
+    }
+    return {{0, 0xFFFFFFFFu, static_cast<uint32_t>(low), static_cast<uint32_t>(high)}};
+  }
+
+  // Class events are decided in packet order, so a read sees a prefix of
+  // those in its window.
+  void class_prediction(int tclass, ClassCounter counter, uint64_t first, uint64_t last,
+                        ReadPrediction& out) const {
+    uint32_t value = 0;
+    std::vector<uint32_t> open;
+    for (const Amount& event : class_events[tclass][counter]) {
+      if (event.latest < first) value += event.amount;
+      else if (event.earliest <= last) open.push_back(event.amount);
+    }
+    out.alternatives.push_back(exact(value));
+    for (uint32_t amount : open) {
+      value += amount;
+      out.alternatives.push_back(exact(value));
+    }
   }
 
   // Range of a count made of signed changes, each seen or not within the
@@ -1401,125 +1788,87 @@ struct CardModel::Impl {
     return {low, high};
   }
 
-  // VOQ_SEL as written before the access, -1 when a write overlaps it
-  int selected_voq(uint64_t first) const {
-    int voq = 0;
-    for (const RegisterWrite& write : voq_selects) {
-      if (write.last <= first) voq = static_cast<int>(write.data & 0xFF);
-      else if (write.first <= first) return -1;
+  void voq_prediction(uint32_t address, uint64_t first, uint64_t last, ReadPrediction& out) const {
+    uint32_t mask = address == 0x040 ? 0x7FFFu : 0x7FFFFu;
+    for (uint32_t selected : values_in(0x034, first, last)) {
+      int voq = static_cast<int>(selected & 0xFF);
+      if (voq / 4 >= s.outputs) {
+        out.alternatives.push_back({{0, mask, 0, 0}});
+        continue;
+      }
+      const std::vector<Delta>& deltas = address == 0x038   ? occupancy_delta[voq]
+                                         : address == 0x03C ? claim_delta[voq]
+                                                            : page_delta[voq];
+      std::pair<long, long> range = delta_range(deltas, first, last);
+      uint32_t low = static_cast<uint32_t>(std::max(range.first, 0L));
+      uint32_t high = static_cast<uint32_t>(std::max(range.second, 0L));
+      out.alternatives.push_back({{0, mask, low, high}});
     }
-    return voq;
   }
 
-  void check_voq_read(const RegisterRead& read) {
-    int voq = selected_voq(read.first);
-    if (voq < 0) return;
-    const char* name = read.address == 0x038 ? "VOQ_OCC" : read.address == 0x03C ? "VOQ_CELLS" : "VOQ_PAGES";
-    if (voq / 4 >= s.outputs) {
-      expect(read.value == 0, read.last, std::string(name) + " of VOQ " + std::to_string(voq) + " read " +
-                                             std::to_string(read.value) + ", expected 0");
-      return;
-    }
-    const std::vector<Delta>& deltas = read.address == 0x038   ? occupancy_delta[voq]
-                                       : read.address == 0x03C ? claim_delta[voq]
-                                                               : page_delta[voq];
-    std::pair<long, long> range = delta_range(deltas, read.first, read.last);
-    long value = static_cast<long>(read.value);
-    expect(value >= range.first && value <= range.second, read.last,
-           std::string(name) + " of VOQ " + std::to_string(voq) + " read " + std::to_string(value) + ", expected " +
-               std::to_string(range.first) + (range.second > range.first ? " to " + std::to_string(range.second) : ""));
-  }
-
-  // IRQ_STATUS bit: set when an event came before the access and after the
-  // last clear, clear when no event came after a clear that preceded it
-  void check_irq_read(const RegisterRead& read) {
-    uint64_t first = read.first > kCountSlack ? read.first - kCountSlack : 0;
-    uint64_t last = read.last + kCountSlack;
+  // IRQ_STATUS bit per sample cycle of the access. The bit of an event is
+  // taken as set within kCountSlack cycles either side of the model's event
+  // cycle, and a clear takes effect in one cycle of its window.
+  void irq_prediction(uint64_t read_first, uint64_t read_last, ReadPrediction& out) const {
+    std::vector<FieldRange> fields;
     for (int bit = 0; bit < 3; ++bit) {
-      bool seen = (read.value >> bit) & 1;
-      uint64_t cleared_by = 0;                  // cycle after which a clear surely took effect
-      uint64_t cleared_from = 0;                // earliest cycle a clear may have taken effect
-      bool any_clear = false;
-      for (const RegisterWrite& clear : irq_clears) {
-        if (!((clear.data >> bit) & 1) || clear.first > read.last) continue;
-        any_clear = true;
-        cleared_by = std::max(cleared_by, clear.last);
-        cleared_from = std::max(cleared_from, clear.first);
-      }
-      bool must = false;
-      bool may = false;
+      std::vector<const RegisterWrite*> clears;
+      for (const RegisterWrite& clear : irq_clears)
+        if ((clear.data >> bit) & 1) clears.push_back(&clear);
+
+      bool may_set = false;
+      bool must_set = false;
+      bool may_clear = true;
       for (uint64_t event : irq_cycles[bit]) {
-        if (event > last) break;
-        may |= !any_clear || event + kCountSlack >= cleared_from;
-        must |= event < first && (!any_clear || event > cleared_by + kCountSlack);
+        uint64_t early = event > kCountSlack ? event - kCountSlack : 0;
+        uint64_t late = event + kCountSlack;
+        if (early > read_last) break;
+
+        // set unless a clear must fall between the event and the sample
+        uint64_t sample = std::max(early, read_first);
+        bool unavoidable = false;
+        for (const RegisterWrite* clear : clears) unavoidable |= clear->first > late && clear->last <= sample;
+        may_set |= !unavoidable;
+
+        // set surely when seen before the access and no clear can follow it
+        bool clear_after = false;
+        for (const RegisterWrite* clear : clears) clear_after |= clear->last > early && clear->first <= read_last;
+        must_set |= late < read_first && !clear_after;
+
+        // clear when not yet seen or cleared after it
+        bool cleared = false;
+        for (const RegisterWrite* clear : clears)
+          cleared |= std::max(clear->first, early + 1) <= std::min(clear->last, read_last);
+        may_clear &= late >= read_first || cleared;
       }
-      if (seen) expect(may, read.last, "IRQ_STATUS bit " + std::to_string(bit) + " set with no event");
-      else expect(!must, read.last, "IRQ_STATUS bit " + std::to_string(bit) + " clear after its event");
+      uint32_t low = must_set || !may_clear ? 1u : 0u;
+      uint32_t high = may_set ? 1u : 0u;
+      if (low > high) low = high = 1;
+      fields.push_back({bit, 1u, low, high});
     }
+    out.alternatives.push_back(fields);
   }
 
-  void check_register(const RegisterRead& read) {
-    uint64_t first = read.first > kCountSlack ? read.first - kCountSlack : 0;
-    uint64_t last = read.last + kCountSlack;
-    if (read.address >= 0x100 && read.address < counter_address(CNT_COUNT) && read.address % 4 == 0) {
-      Counter counter = static_cast<Counter>((read.address - 0x100) / 4);
-      uint64_t low = 0;
-      uint64_t high = 0;
-      uint64_t missed = 0;                      // earliest cycle of the last event surely counted
-      for (const Event& event : count_events[counter]) {
-        if (event.latest < read.first) {
-          ++low;
-          if (low == uint64_t(read.value) + 1) missed = event.earliest;
-        }
-        if (event.earliest <= read.last) ++high;
-      }
-      uint32_t offset = read.value - static_cast<uint32_t>(low);
-      expect(offset <= high - low, read.last,
-             std::string(counter_name(counter)) + " read " + std::to_string(read.value) + ", expected " +
-                 std::to_string(low) + (high > low ? " to " + std::to_string(high) : "") +
-                 (read.value < low ? ", event " + std::to_string(read.value + 1) + " from cycle " +
-                                         std::to_string(missed) + " not counted"
-                                   : ""));
-      return;
-    }
-    if (read.address == 0x038 || read.address == 0x03C || read.address == 0x040) {
-      check_voq_read(read);
-      return;
-    }
-    if (read.address == 0x02C) {
-      check_irq_read(read);
-      return;
-    }
-    if (read.address != 0x008) return;
-
-    uint32_t value = read.value;
+  void status_prediction(uint64_t read_first, uint64_t read_last, ReadPrediction& out) const {
+    uint64_t first = read_first > kCountSlack ? read_first - kCountSlack : 0;
+    uint64_t last = read_last + kCountSlack;
+    uint64_t enable_cycle = enable_slot == kNever ? kNever : enable_slot * kPhases;
     uint64_t ready_cycle = ready_at();
-    bool ready_low = first < ready_cycle;
-    bool ready_high = last >= ready_cycle;
-    bool ready = value & 1;
-    expect(ready ? ready_high : ready_low, read.last, "STATUS.ready " + std::to_string(ready));
-    bool building_bit = (value >> 1) & 1;
-    bool building_possible = enable_slot != kNever && last >= enable_slot * kPhases && first < ready_cycle;
-    bool idle_possible = enable_slot == kNever || first < enable_slot * kPhases || last >= ready_cycle;
-    expect(building_bit ? building_possible : idle_possible, read.last,
-           "STATUS.building " + std::to_string(building_bit));
-    for (int bit = 0; bit < 2; ++bit) {
-      bool seen = (value >> (2 + bit)) & 1;
-      bool possible = false;
-      for (uint64_t slot = slot_of(first); slot <= slot_of(last); ++slot) {
-        uint8_t flags = slot < link_flags.size() ? link_flags[slot] : (link_flags.empty() ? 0 : link_flags.back());
-        if (((flags >> bit) & 1) == seen) possible = true;
+
+    // locked and withholding in the slots of the access
+    uint32_t flag_low[2] = {1, 1};
+    uint32_t flag_high[2] = {0, 0};
+    for (uint64_t slot = slot_of(first); slot <= slot_of(last); ++slot) {
+      uint8_t flags = slot < link_flags.size() ? link_flags[slot] : (link_flags.empty() ? 0 : link_flags.back());
+      for (int bit = 0; bit < 2; ++bit) {
+        flag_low[bit] = std::min<uint32_t>(flag_low[bit], (flags >> bit) & 1);
+        flag_high[bit] = std::max<uint32_t>(flag_high[bit], (flags >> bit) & 1);
       }
-      expect(possible, read.last, std::string(bit == 0 ? "STATUS.locked " : "STATUS.withholding ") +
-                                      std::to_string(seen));
     }
+    FieldRange locked_field = {2, 1u, flag_low[0], flag_high[0]};
+    FieldRange withhold_field = {3, 1u, flag_low[1], flag_high[1]};
 
     // free pages read 0 until the walk is done
-    long free = (value >> 16) & 0x7FFF;
-    if (ready_low && free == 0) {
-      ++checks;
-      return;
-    }
     long free_low = s.dram_pages;
     long free_high = s.dram_pages;
     for (const Event& event : take_events) {
@@ -1530,23 +1879,226 @@ struct CardModel::Impl {
       if ((slot + 1) * kPhases < first) ++free_low;
       if (slot * kPhases <= last) ++free_high;
     }
-    if (!ready_high) free_low = free_high = 0;
-    expect(free >= free_low && free <= free_high, read.last,
-           "STATUS.free_pages " + std::to_string(free) + ", expected " + std::to_string(free_low) +
-               (free_high > free_low ? " to " + std::to_string(free_high) : ""));
+    free_low = std::max(free_low, 0L);
+    free_high = std::max(free_high, free_low);
+
+    if (enable_cycle == kNever || first < enable_cycle)
+      out.alternatives.push_back({locked_field, withhold_field});
+    if (enable_cycle != kNever && last >= enable_cycle && first < ready_cycle)
+      out.alternatives.push_back({{1, 1u, 1, 1}, locked_field, withhold_field});
+    if (ready_cycle != kNever && last >= ready_cycle)
+      out.alternatives.push_back({{0, 1u, 1, 1}, locked_field, withhold_field,
+                                  {16, 0x7FFFu, static_cast<uint32_t>(free_low), static_cast<uint32_t>(free_high)}});
   }
 
-  void register_write(uint64_t first, uint64_t last, uint32_t address, uint32_t data) {
-    if (address == 0x014) {
-      int rate = data & 0xFF;
-      int depth = (data >> 8) & 0xFF;
-      if (rate < 1 || depth < 1) return;
-      bucket.push_back({slot_of(first), slot_of(last), rate, depth});
+  ReadPrediction predict(uint64_t first, uint64_t last, uint32_t address) const {
+    ReadPrediction out;
+    out.mapped = true;
+    out.settled = close_counter(address) ? finishing : settled(last);
+    if (address == 0x000) {
+      out.alternatives.push_back(exact(build_id()));
+    } else if (address == 0x004) {
+      // CTRL.enable is set in a cycle of the slot before the enable slot
+      uint64_t low = first > kCountSlack ? first - kCountSlack : 0;
+      uint64_t high = last + kCountSlack;
+      bool clear = enable_slot == kNever || low < enable_slot * kPhases;
+      bool set = enable_slot != kNever && high + kPhases > enable_slot * kPhases;
+      out.alternatives.push_back({{0, 1u, clear ? 0u : 1u, set ? 1u : 0u}});
+    } else if (address == 0x008) {
+      status_prediction(first, last, out);
     } else if (address == 0x02C) {
-      irq_clears.push_back({first, last, data & 7u});
-    } else if (address == 0x034) {
-      voq_selects.push_back({first, last, data});
+      irq_prediction(first, last, out);
+    } else if (address == 0x038 || address == 0x03C || address == 0x040) {
+      voq_prediction(address, first, last, out);
+    } else if (start_value.count(address)) {
+      for (uint32_t value : values_in(address, first, last)) out.alternatives.push_back(exact(value));
+    } else if (address >= 0x100 && address < counter_address(CNT_COUNT) && address % 4 == 0) {
+      out.alternatives.push_back(counter_range(static_cast<Counter>((address - 0x100) / 4), first, last));
+    } else if (address >= 0x180 && address < 0x1C0 && address % 4 == 0) {
+      class_prediction(static_cast<int>((address - 0x180) / 16), static_cast<ClassCounter>((address % 16) / 4),
+                       first, last, out);
+    } else {
+      out.mapped = false;
     }
+    return out;
+  }
+
+  void check_register(const RegisterRead& read) {
+    ReadPrediction prediction = predict(read.first, read.last, read.address);
+    if (!prediction.mapped) return;
+    std::string name = register_name(read.address);
+    if (read.address >= 0x038 && read.address <= 0x040) {
+      std::vector<uint32_t> selected = values_in(0x034, read.first, read.last);
+      if (selected.size() == 1) name += " of VOQ " + std::to_string(selected.front() & 0xFF);
+    }
+    bool counter = read.address >= 0x100 || (read.address >= 0x038 && read.address <= 0x040);
+    expect(prediction.allows(read.value), read.last,
+           name + " read " + (counter ? std::to_string(read.value) : hex(read.value)) + ", expected " +
+               prediction.text(counter));
+  }
+
+  // ---- register writes ----
+
+  static uint32_t field_mask(uint32_t address) {
+    switch (address) {
+      case 0x00C: return 0x3Fu;
+      case 0x010: return 0xFFFFu;
+      case 0x014: return 0xFFFFu;
+      case 0x018: return 0xFFFFF000u;
+      case 0x01C: return 0xFFu;
+      case 0x020: return 0x7FFFu;
+      case 0x024: return 0x7FFFu;
+      case 0x028: return 0xFFu;
+      case 0x030: return 0x7u;
+      case 0x034: return 0xFFu;
+      default: return 0x0F07FFFFu;
+    }
+  }
+
+  static uint32_t lanes_of(uint32_t strobe) {
+    uint32_t lanes = 0;
+    for (int lane = 0; lane < 4; ++lane)
+      if ((strobe >> lane) & 1) lanes |= 0xFFu << (8 * lane);
+    return lanes;
+  }
+
+  enum WriteOutcome : int { WRITE_TAKEN, WRITE_REFUSED, WRITE_UNKNOWN };
+
+  // Outcome of a write merged onto the value base, with the reason of a
+  // refusal. Writes to read-only registers are not judged.
+  WriteOutcome write_outcome(uint64_t first, uint32_t address, uint32_t data, uint32_t strobe, uint32_t base,
+                             uint32_t& merged, std::string& why) const {
+    uint32_t lanes = lanes_of(strobe);
+    bool enabled_now = enable_slot != kNever && first >= enable_slot * kPhases;
+    why.clear();
+    if (address == 0x004) {
+      if ((lanes & 1) && !(data & 1) && enabled_now) why = "CTRL.enable cleared while set";
+      return why.empty() ? WRITE_TAKEN : WRITE_REFUSED;
+    }
+    if (address == 0x02C) return WRITE_TAKEN;
+    if (!mapped(address)) {
+      why = "unmapped address";
+      return WRITE_REFUSED;
+    }
+    if (!start_value.count(address)) return WRITE_UNKNOWN;
+    merged = ((base & ~lanes) | (data & lanes)) & field_mask(address);
+    bool fixed = address == 0x00C || address == 0x018 || address == 0x01C || address == 0x020;
+    if (fixed && enabled_now) {
+      why = "written while CTRL.enable is set";
+    } else {
+      uint32_t value = merged;
+      switch (address) {
+        case 0x00C: if (value < 4 || value > 48) why = "GRANT_DELAY out of 4 to 48"; break;
+        case 0x010: if (value == 0) why = "FLUSH_TIMEOUT 0"; break;
+        case 0x014: if ((value & 0xFF) == 0 || (value >> 8) == 0) why = "BUCKET rate or depth 0"; break;
+        case 0x020:
+          if (value == 0 || value > static_cast<uint32_t>(s.pages)) why = "DRAM_PAGES out of 1 to the build's pages";
+          break;
+        case 0x028: if (value == 0) why = "LOCK_LOSS 0"; break;
+        case 0x050:
+        case 0x054:
+        case 0x058:
+        case 0x05C: if (((value >> 24) & 0xF) > 8) why = "alpha code above 8"; break;
+        default: break;
+      }
+    }
+    return why.empty() ? WRITE_TAKEN : WRITE_REFUSED;
+  }
+
+  // Records a write that may take effect from first on, up to last (kNever
+  // while its access goes on)
+  int record_write(uint64_t first, uint64_t last, uint32_t address, uint32_t merged) {
+    written[address] = merged;
+    changes[address].push_back({first, last, merged, ~size_t{0}});
+    int index = static_cast<int>(changes[address].size()) - 1;
+    if (address == 0x024 || (address >= 0x050 && address <= 0x05C)) admission_changes.push_back({address, size_t(index)});
+    return index;
+  }
+
+  void add_bucket(uint64_t first, uint64_t last, uint32_t value) {
+    bucket.push_back({slot_of(first), slot_of(last), static_cast<int>(value & 0xFF), static_cast<int>(value >> 8)});
+  }
+
+  bool open_matches(uint64_t first, uint32_t address) const {
+    return open_write.active && open_write.first == first && open_write.address == address;
+  }
+
+  void write_start(uint64_t first, uint32_t address, uint32_t data, uint32_t strobe) {
+    open_write = OpenWrite();
+    open_write.active = true;
+    open_write.first = first;
+    open_write.address = address;
+    if (address == 0x02C) {
+      irq_clears.push_back({first, kNever, data & lanes_of(strobe) & 7u});
+      open_write.clear = static_cast<int>(irq_clears.size()) - 1;
+      return;
+    }
+    uint32_t merged = 0;
+    std::string why;
+    uint32_t base = written.count(address) ? written[address] : 0;
+    if (write_outcome(first, address, data, strobe, base, merged, why) != WRITE_TAKEN) return;
+    if (!start_value.count(address)) return;
+    open_write.before = base;
+    open_write.change = record_write(first, kNever, address, merged);
+  }
+
+  // A write that completed without pslverr
+  void register_write(uint64_t first, uint64_t last, uint32_t address, uint32_t data, uint32_t strobe) {
+    if (open_matches(first, address)) {
+      open_write.active = false;
+      if (open_write.clear >= 0) {
+        irq_clears[open_write.clear].last = last;
+        return;
+      }
+      if (open_write.change >= 0) {
+        Change& change = changes[address][open_write.change];
+        change.last = std::min(change.last, last);
+        if (change.first > change.last) dead = true;
+        if (address == 0x014) add_bucket(first, last, change.after);
+        return;
+      }
+    }
+
+    uint32_t merged = 0;
+    std::string why;
+    uint32_t base = written.count(address) ? written[address] : 0;
+    WriteOutcome outcome = write_outcome(first, address, data, strobe, base, merged, why);
+    if (outcome == WRITE_REFUSED) {
+      fail(last, "write of " + hex(data) + " to " + register_name(address) + " taken, pslverr expected (" + why + ")");
+      return;
+    }
+    if (address == 0x02C) {
+      irq_clears.push_back({first, last, data & lanes_of(strobe) & 7u});
+      return;
+    }
+    if (outcome != WRITE_TAKEN || !start_value.count(address)) return;
+    record_write(first, last, address, merged);
+    if (address == 0x014) add_bucket(first, last, merged);
+  }
+
+  // A write that completed with pslverr leaves the register as it was. A
+  // branch that took it in effect is dropped.
+  void register_refused(uint64_t first, uint64_t last, uint32_t address, uint32_t data, uint32_t strobe) {
+    bool matched = open_matches(first, address);
+    uint32_t base = matched && open_write.change >= 0 ? open_write.before
+                                                       : (written.count(address) ? written[address] : 0);
+    uint32_t merged = 0;
+    std::string why;
+    if (write_outcome(first, address, data, strobe, base, merged, why) == WRITE_TAKEN)
+      fail(last, "write of " + hex(data) + " to " + register_name(address) + " refused with pslverr, expected to be taken");
+    if (!matched) return;
+    open_write.active = false;
+    if (open_write.clear >= 0) {
+      irq_clears[open_write.clear].data = 0;
+      return;
+    }
+    if (open_write.change < 0) return;
+    Change& change = changes[address][open_write.change];
+    if (change.last != kNever) dead = true;
+    change.after = open_write.before;
+    change.first = first;
+    change.last = first;
+    written[address] = open_write.before;
   }
 };
 
@@ -1554,79 +2106,159 @@ struct CardModel::Impl {
 // Public interface
 // =============================================================================
 
-CardModel::CardModel(const Settings& settings) : impl_(new Impl(settings)) {}
+// Inputs go to every branch, results come from the first one.
+CardModel::CardModel(const Settings& settings) : impl_(std::make_shared<Impl>(settings)) {}
 CardModel::~CardModel() = default;
+
+namespace {
+
+constexpr size_t kBranchesKept = 16;
+
+}  // namespace
+
+// Branches made in the last steps are run up to the cycle of the others.
+// A branch with more errors than another is dropped, and errors are passed
+// on once every branch has them.
+void CardModel::settle_branches() {
+  std::vector<std::shared_ptr<Impl>> all = {impl_};
+  all.insert(all.end(), others_.begin(), others_.end());
+  for (size_t index = 0; index < all.size(); ++index) {
+    Impl& branch = *all[index];
+    while (!branch.spawned.empty()) {
+      std::shared_ptr<Impl> child = branch.spawned.back();
+      branch.spawned.pop_back();
+      if (all.size() >= kBranchesKept) continue;
+      if (impl_->next_cycle > 0) child->advance(impl_->next_cycle - 1);
+      if (impl_->finishing && !child->finishing) child->finish();
+      all.push_back(child);
+    }
+  }
+
+  std::vector<std::shared_ptr<Impl>> alive;
+  for (const auto& branch : all)
+    if (!branch->dead) alive.push_back(branch);
+  if (!alive.empty()) all = alive;
+
+  size_t fewest = all.front()->errors.size();
+  for (const auto& branch : all) fewest = std::min(fewest, branch->errors.size());
+  std::vector<std::shared_ptr<Impl>> kept;
+  for (const auto& branch : all)
+    if (branch->errors.size() == fewest) kept.push_back(branch);
+  impl_ = kept.front();
+  others_.assign(kept.begin() + 1, kept.end());
+  for (size_t index = errors_.size(); index < fewest; ++index) errors_.push_back(impl_->errors[index]);
+}
 
 const Settings& CardModel::settings() const { return impl_->s; }
 
-void CardModel::enable(uint64_t slot) { impl_->enable_slot = slot; }
+void CardModel::enable(uint64_t slot) {
+  each([&](Impl& branch) { branch.enable_slot = slot; });
+}
+
 uint64_t CardModel::ready_cycle() const { return impl_->ready_at(); }
 
 void CardModel::set_ready_cycle(uint64_t cycle) {
-  impl_->ready = cycle;
-  impl_->ready_given = true;
+  each([&](Impl& branch) {
+    branch.ready = cycle;
+    branch.ready_given = true;
+  });
 }
 
-void CardModel::grant(uint64_t slot, bool valid, uint64_t word) { impl_->grant_in[slot] = {valid, word}; }
+void CardModel::grant(uint64_t slot, bool valid, uint64_t word) {
+  each([&](Impl& branch) { branch.grant_in[slot] = {valid, word}; });
+}
 
 void CardModel::egress(uint64_t slot, const std::array<int, 4>& freed, unsigned empty, bool xoff) {
-  impl_->egress_in[slot] = {freed, empty, xoff};
+  each([&](Impl& branch) { branch.egress_in[slot] = {freed, empty, xoff}; });
 }
 
 int CardModel::packet(const Packet& packet) {
   Impl::PacketRec record;
   record.packet = packet;
-  impl_->packets.push_back(record);
+  each([&](Impl& branch) { branch.packets.push_back(record); });
   return static_cast<int>(impl_->packets.size()) - 1;
 }
 
+// Cell bytes are shared by the branches and never changed in place.
 void CardModel::write(uint64_t cycle, uint64_t address, const uint8_t* bytes) {
   Impl::WriteRec write;
   write.cycle = cycle;
   write.address = address;
   write.bytes = std::make_shared<Cell>();
   std::memcpy(write.bytes->data(), bytes, kCellBytes);
-  impl_->writes.push_back(write);
+  each([&](Impl& branch) { branch.writes.push_back(write); });
 }
 
-void CardModel::write_response(uint64_t cycle, bool err) { impl_->responses.push_back({cycle, err}); }
-void CardModel::read_issue(uint64_t cycle, uint64_t address) { impl_->issues.push_back({cycle, address}); }
+void CardModel::write_response(uint64_t cycle, bool err) {
+  each([&](Impl& branch) { branch.responses.push_back({cycle, err}); });
+}
+
+void CardModel::read_issue(uint64_t cycle, uint64_t address) {
+  each([&](Impl& branch) { branch.issues.push_back({cycle, address}); });
+}
 
 void CardModel::read_landed(uint64_t cycle, bool err, const uint8_t* bytes) {
   Impl::ReadRec read;
   read.err = err;
   read.bytes = std::make_shared<Cell>();
   std::memcpy(read.bytes->data(), bytes, kCellBytes);
-  impl_->landings.push_back({cycle, read});
+  each([&](Impl& branch) { branch.landings.push_back({cycle, read}); });
 }
 
 void CardModel::observe_ingress(uint64_t slot, bool valid, uint64_t word) {
-  if (impl_->next_cycle > slot * kPhases) impl_->check_ingress(slot, valid, word);
-  else impl_->ingress_seen[slot] = {valid, word};
+  each([&](Impl& branch) {
+    if (branch.next_cycle > slot * kPhases) branch.check_ingress(slot, valid, word);
+    else branch.ingress_seen[slot] = {valid, word};
+  });
+  settle_branches();
 }
 
 void CardModel::observe_cell(uint64_t slot, int sub, bool valid, const uint8_t* bytes) {
   Cell cell{};
   if (valid) std::memcpy(cell.data(), bytes, kCellBytes);
-  if (impl_->next_cycle > slot * kPhases) impl_->check_cell(slot, sub, valid, cell.data());
-  else impl_->cells_seen[{slot, sub}] = {valid, cell};
+  each([&](Impl& branch) {
+    if (branch.next_cycle > slot * kPhases) branch.check_cell(slot, sub, valid, cell.data());
+    else branch.cells_seen[{slot, sub}] = {valid, cell};
+  });
+  settle_branches();
 }
 
 void CardModel::observe_register(uint64_t first_cycle, uint64_t last_cycle, uint32_t address,
                                  uint32_t value) {
-  impl_->register_reads.push_back({first_cycle, last_cycle, address, value});
+  each([&](Impl& branch) { branch.register_reads.push_back({first_cycle, last_cycle, address, value}); });
 }
 
-void CardModel::observe_write(uint64_t first_cycle, uint64_t last_cycle, uint32_t address, uint32_t data) {
-  impl_->register_write(first_cycle, last_cycle, address, data);
+void CardModel::observe_write_start(uint64_t first_cycle, uint32_t address, uint32_t data, uint32_t strobe) {
+  each([&](Impl& branch) { branch.write_start(first_cycle, address, data, strobe); });
 }
 
-void CardModel::advance(uint64_t cycle) { impl_->advance(cycle); }
+void CardModel::observe_write(uint64_t first_cycle, uint64_t last_cycle, uint32_t address, uint32_t data,
+                              uint32_t strobe) {
+  each([&](Impl& branch) { branch.register_write(first_cycle, last_cycle, address, data, strobe); });
+  settle_branches();
+}
+
+void CardModel::observe_write_refused(uint64_t first_cycle, uint64_t last_cycle, uint32_t address, uint32_t data,
+                                      uint32_t strobe) {
+  each([&](Impl& branch) { branch.register_refused(first_cycle, last_cycle, address, data, strobe); });
+  settle_branches();
+}
+
+void CardModel::advance(uint64_t cycle) {
+  each([&](Impl& branch) { branch.advance(cycle); });
+  settle_branches();
+}
+
 uint64_t CardModel::processed_cycle() const { return impl_->next_cycle; }
-void CardModel::finish() { impl_->finish(); }
 
-const std::vector<std::string>& CardModel::errors() const { return impl_->errors; }
+void CardModel::finish() {
+  each([](Impl& branch) { branch.finish(); });
+  settle_branches();
+}
+
+const std::vector<std::string>& CardModel::errors() const { return errors_; }
 int CardModel::checks() const { return impl_->checks; }
+int CardModel::branches() const { return 1 + static_cast<int>(others_.size()); }
 
 Verdict CardModel::verdict(int packet_id) const {
   if (packet_id < 0 || packet_id >= static_cast<int>(impl_->packets.size())) return VERDICT_PENDING;
@@ -1643,6 +2275,23 @@ bool CardModel::output(uint64_t slot, SlotOutput& result) const {
 
 uint32_t CardModel::counter(Counter counter) const { return impl_->count[counter]; }
 
+uint32_t CardModel::class_counter(int tclass, ClassCounter counter) const {
+  if (tclass < 0 || tclass > 3 || counter < 0 || counter >= CLASS_COUNTERS) return 0;
+  return impl_->class_count[tclass][counter];
+}
+
+ReadPrediction CardModel::predict_read(uint64_t first_cycle, uint64_t last_cycle, uint32_t address) const {
+  return impl_->predict(first_cycle, last_cycle, address);
+}
+
+uint32_t CardModel::register_value(uint32_t address) const {
+  const Impl& impl = *impl_;
+  if (address == 0x000) return impl.build_id();
+  if (address == 0x004) return impl.enable_slot != kNever ? 1u : 0u;
+  auto value = impl.written.find(address);
+  return value == impl.written.end() ? 0u : value->second;
+}
+
 uint32_t CardModel::status() const {
   const Impl& impl = *impl_;
   uint64_t cycle = impl.next_cycle == 0 ? 0 : impl.next_cycle - 1;
@@ -1656,7 +2305,9 @@ uint32_t CardModel::status() const {
 }
 
 uint32_t CardModel::irq_status() const { return impl_->irq; }
-void CardModel::clear_irq(uint32_t bits) { impl_->irq &= ~bits; }
+void CardModel::clear_irq(uint32_t bits) {
+  each([&](Impl& branch) { branch.irq &= ~bits; });
+}
 
 VoqState CardModel::voq(int voq) const {
   const Impl& impl = *impl_;

@@ -164,11 +164,26 @@ enum Counter : int {
   CNT_LOCK_LOST,
   CNT_DRAM_WRITE_ERR,
   CNT_DRAM_READ_ERR,
+  CNT_CELL_WRITTEN,
   CNT_COUNT
 };
 
 const char* counter_name(Counter counter);
 constexpr uint32_t counter_address(Counter counter) { return 0x100u + 4u * counter; }
+
+// Class counters, CNT_Cc_PKT_ACCEPTED of class c at 0x180 + 16 c
+enum ClassCounter : int {
+  CLASS_PKT_ACCEPTED,
+  CLASS_BYTE_ACCEPTED,
+  CLASS_PKT_DROPPED,
+  CLASS_BYTE_DROPPED,
+  CLASS_COUNTERS
+};
+
+const char* class_counter_name(ClassCounter counter);
+constexpr uint32_t class_counter_address(int tclass, ClassCounter counter) {
+  return 0x180u + 16u * static_cast<uint32_t>(tclass) + 4u * counter;
+}
 
 enum IrqBit : uint32_t { IRQ_WRITE_ERR = 1u, IRQ_READ_ERR = 2u, IRQ_LOCK_LOST = 4u };
 
@@ -188,6 +203,26 @@ struct VoqState {
   int fill = 0;                                 // its payload bytes used
 };
 
+// Values an APB read may return. A value is allowed when it matches one
+// alternative: every field of the alternative within its range and every bit
+// outside the fields zero. A range with low above high wraps at the field's
+// width, as a counter does.
+struct FieldRange {
+  int shift = 0;
+  uint32_t mask = 0xFFFFFFFFu;                  // field width, before the shift
+  uint32_t low = 0;
+  uint32_t high = 0;
+};
+
+struct ReadPrediction {
+  bool mapped = false;                          // false: the read ends with pslverr
+  bool settled = false;                         // every event the read can see is known
+  std::vector<std::vector<FieldRange>> alternatives;
+
+  bool allows(uint32_t value) const;
+  std::string text(bool decimal = false) const;
+};
+
 // -----------------------------------------------------------------------------
 // Model
 // -----------------------------------------------------------------------------
@@ -202,6 +237,11 @@ struct VoqState {
 // because the close point of a partly filled cell is only known from its DRAM
 // write, so verdicts and the cell checks of the packet path may stay pending
 // until a later write or finish().
+//
+// A LOCK_LOSS write whose cycle decides a loss of lock splits the model into
+// branches. Every input goes to every branch, a branch with more errors than
+// another is dropped, and errors() holds only the errors that every branch
+// has. Results come from the first branch left.
 class CardModel {
  public:
   explicit CardModel(const Settings& settings);
@@ -256,16 +296,28 @@ class CardModel {
   void observe_cell(uint64_t slot, int sub, bool valid, const uint8_t* bytes);
 
   // APB read with the first and last core cycles in which the access could
-  // have sampled the register. The counters, STATUS, IRQ_STATUS and the VOQ
-  // status window are checked once every event up to the access is known,
-  // at the latest at finish(). Other addresses are taken and ignored.
+  // have sampled the register. Every mapped address is checked against
+  // predict_read() once every event up to the access is known, at the latest
+  // at finish(). An unmapped address is not checked.
   void observe_register(uint64_t first_cycle, uint64_t last_cycle, uint32_t address,
                         uint32_t value);
 
-  // APB write that completed without pslverr, with the core cycles in which
-  // it can take effect. BUCKET, IRQ_STATUS (write one to clear) and VOQ_SEL
-  // are used, other addresses are ignored.
-  void observe_write(uint64_t first_cycle, uint64_t last_cycle, uint32_t address, uint32_t data);
+  // APB write access that starts in this core cycle, given before advance()
+  // passes it. Until the access ends every event from this cycle on may see
+  // the old or the new value. Without it, events that advance() has already
+  // passed keep the old value.
+  void observe_write_start(uint64_t first_cycle, uint32_t address, uint32_t data, uint32_t strobe = 0xF);
+
+  // APB write that completed without pslverr, with the first core cycle of
+  // the access and the core cycle of pready. It takes effect in one cycle of
+  // that window. A write that had to end with pslverr is reported.
+  void observe_write(uint64_t first_cycle, uint64_t last_cycle, uint32_t address, uint32_t data,
+                     uint32_t strobe = 0xF);
+
+  // APB write that completed with pslverr. A write the card had to take is
+  // reported.
+  void observe_write_refused(uint64_t first_cycle, uint64_t last_cycle, uint32_t address, uint32_t data,
+                             uint32_t strobe = 0xF);
 
   // ---- processing ----
 
@@ -295,6 +347,20 @@ class CardModel {
   // Register values after the last processed cycle (packet path counters
   // up to the last settled packet)
   uint32_t counter(Counter counter) const;
+  uint32_t class_counter(int tclass, ClassCounter counter) const;
+
+  // Values a read of the address sampled in the given core cycles may
+  // return, from what the model knows now. settled tells whether every event
+  // the read can see is known.
+  ReadPrediction predict_read(uint64_t first_cycle, uint64_t last_cycle, uint32_t address) const;
+
+  // Register as written, after the last write given
+  uint32_t register_value(uint32_t address) const;
+
+  // Copies of the model kept for a register write whose cycle is not yet
+  // known from the outputs (1 when none)
+  int branches() const;
+
   uint32_t status() const;                      // STATUS
   uint32_t irq_status() const;                  // IRQ_STATUS
   void clear_irq(uint32_t bits);                // W1C write to IRQ_STATUS
@@ -309,7 +375,17 @@ class CardModel {
 
  private:
   struct Impl;
-  std::unique_ptr<Impl> impl_;
+  void settle_branches();
+
+  template <typename Step>
+  void each(Step step) {
+    step(*impl_);
+    for (auto& branch : others_) step(*branch);
+  }
+
+  std::shared_ptr<Impl> impl_;                  // branch whose results are given
+  std::vector<std::shared_ptr<Impl>> others_;
+  std::vector<std::string> errors_;
 };
 
 }  // namespace itm

@@ -241,6 +241,8 @@ void test_worked_example() {
   check(bench.model.counter(CNT_CELL_CLOSED) == 2, "worked example closed count");
   check(bench.model.counter(CNT_EARLY_CLOSE) == 1, "worked example early close count");
   check(bench.model.free_pages() == 63, "worked example takes one page");
+  check(bench.model.class_counter(1, CLASS_PKT_ACCEPTED) == 2 && bench.model.class_counter(1, CLASS_BYTE_ACCEPTED) == 300,
+        "worked example class 1 counts");
 }
 
 // The same two packets checked against cells with faults
@@ -338,7 +340,8 @@ void test_required_close_and_reads() {
   check(has_error(bench.model, "left open at its end beat"), "required end-beat close found");
   check(has_error(bench.model, "CNT_PKT_ACCEPTED read 0, expected 1"), "accepted count 4 cycles after the start beat");
   check(has_error(bench.model, "VOQ_PAGES of VOQ 4 read 2, expected 1"), "VOQ_PAGES against the model");
-  check(has_error(bench.model, "IRQ_STATUS bit 1 set with no event"), "IRQ_STATUS bit without an event");
+  check(has_error(bench.model, "IRQ_STATUS read 0x2, expected {0:0 0x0, 1:1 0x0, 2:2 0x0}"),
+        "IRQ_STATUS bit without an event");
   check(bench.model.errors().size() == 4, "no other error in the register reads");
 }
 
@@ -677,6 +680,504 @@ void test_departures() {
   check(others == 0, "departures without other model errors");
 }
 
+// =============================================================================
+// Class counters and written cells
+// =============================================================================
+
+// Every drop reason counts as dropped with its length field, an aborted
+// packet as accepted with its length field
+void test_class_counters() {
+  Settings settings = iq8_settings();
+  settings.bucket_depth = 1;
+  settings.cap = {0x7FFFF, 1, 0x7FFFF, 0x7FFFF};
+  Bench bench(settings);
+  bench.model.enable(2);
+
+  struct Case { uint64_t start; int out, tclass, length, delivered; Verdict verdict; };
+  const Case cases[] = {
+      {20, 0, 1, 100, 100, VERDICT_DROP_NOT_READY},
+      {100, 8, 2, 64, 64, VERDICT_DROP_META},
+      {110, 1, 2, 9300, 9300, VERDICT_DROP_META},
+      {300, 1, 3, 40, 40, VERDICT_DROP_META},
+      {320, 0, 0, 100, 100, VERDICT_ADMIT},
+      {330, 1, 0, 300, 150, VERDICT_ADMIT},
+      {340, 2, 1, 200, 200, VERDICT_ADMIT},
+      {350, 2, 1, 64, 64, VERDICT_DROP_ADMISSION},
+  };
+  std::vector<int> ids;
+  for (const Case& entry : cases) {
+    std::vector<uint8_t> bytes = bytes_of(entry.delivered, entry.out);
+    ids.push_back(bench.model.packet(make_packet(entry.start, entry.out, entry.tclass, bytes, entry.length)));
+  }
+
+  // one good write response and one with an error
+  std::vector<uint8_t> data = bytes_of(100, 40);
+  std::vector<uint8_t> more = bytes_of(100, 41);
+  Cell cell = build_cell(0, 3, 0, 0, 104, {{0, 100, false, true, true, &data, 0, 100}});
+  Cell other = build_cell(0, 3, 1, 0, 104, {{0, 100, false, true, true, &more, 0, 100}});
+  bench.model.packet(make_packet(400, 3, 0, data));
+  bench.model.packet(make_packet(410, 3, 1, more));
+  bench.model.write(420, settings.dram_base + 9 * kPageBytes, cell.data());
+  bench.model.write(425, settings.dram_base + 10 * kPageBytes, other.data());
+  bench.model.write_response(430, false);
+  bench.model.write_response(431, true);
+
+  // reads of the class 2 drops: the length field 9300 counts, and the
+  // window of the second drop decision allows the value before or after it
+  const uint32_t c2_bytes = class_counter_address(2, CLASS_BYTE_DROPPED);
+  bench.model.observe_register(106, 108, c2_bytes, 64);
+  bench.model.observe_register(106, 108, c2_bytes, 9364);
+  bench.model.observe_register(112, 113, c2_bytes, 9364);
+  bench.model.observe_register(111, 113, c2_bytes, 64);
+  bench.model.observe_register(111, 113, c2_bytes, 9300);
+  bench.model.observe_register(200, 210, c2_bytes, 9364);
+  bench.model.observe_register(200, 210, class_counter_address(2, CLASS_PKT_DROPPED), 2);
+  bench.model.observe_register(600, 610, class_counter_address(0, CLASS_BYTE_ACCEPTED), 500);
+  bench.model.observe_register(600, 610, class_counter_address(1, CLASS_PKT_DROPPED), 2);
+  bench.model.observe_register(600, 610, class_counter_address(3, CLASS_BYTE_DROPPED), 40);
+  bench.model.observe_register(600, 610, counter_address(CNT_CELL_WRITTEN), 1);
+  bench.model.observe_register(600, 610, counter_address(CNT_DRAM_WRITE_ERR), 1);
+  bench.model.observe_register(600, 610, class_counter_address(1, CLASS_BYTE_ACCEPTED), 200);
+  bench.run_to(700);
+  bench.model.finish();
+
+  for (size_t index = 0; index < ids.size(); ++index)
+    check(bench.model.verdict(ids[index]) == cases[index].verdict,
+          "class counters: verdict of packet " + std::to_string(index));
+  struct Expect { int tclass; ClassCounter counter; uint32_t value; };
+  const Expect expects[] = {
+      {0, CLASS_PKT_ACCEPTED, 3},  {0, CLASS_BYTE_ACCEPTED, 500}, {0, CLASS_PKT_DROPPED, 0},
+      {0, CLASS_BYTE_DROPPED, 0},  {1, CLASS_PKT_ACCEPTED, 2},    {1, CLASS_BYTE_ACCEPTED, 300},
+      {1, CLASS_PKT_DROPPED, 2},   {1, CLASS_BYTE_DROPPED, 164},  {2, CLASS_PKT_DROPPED, 2},
+      {2, CLASS_BYTE_DROPPED, 9364}, {3, CLASS_PKT_DROPPED, 1},   {3, CLASS_BYTE_DROPPED, 40},
+  };
+  for (const Expect& entry : expects)
+    check(bench.model.class_counter(entry.tclass, entry.counter) == entry.value,
+          std::string("CNT_C") + std::to_string(entry.tclass) + "_" + class_counter_name(entry.counter) + " " +
+              std::to_string(entry.value) + ", model " +
+              std::to_string(bench.model.class_counter(entry.tclass, entry.counter)));
+  check(class_counter_address(3, CLASS_BYTE_DROPPED) == 0x1BC, "class counter map");
+  check(counter_address(CNT_CELL_WRITTEN) == 0x148, "CNT_CELL_WRITTEN at 0x148");
+  check(bench.model.counter(CNT_CELL_WRITTEN) == 1 && bench.model.counter(CNT_DRAM_WRITE_ERR) == 1,
+        "written and write error counts");
+  check(bench.model.counter(CNT_ABORT) == 1, "aborted packet counted");
+
+  // the wrong reads: a drop seen before its start beat, a value that is
+  // neither before nor after, and bytes delivered in place of the field
+  check(has_error(bench.model, "CNT_C2_BYTE_DROPPED read 9364, expected 64"), "drop counted before its start beat");
+  check(has_error(bench.model, "CNT_C2_BYTE_DROPPED read 9300, expected 64 or 9364"),
+        "class byte count between two values");
+  check(has_error(bench.model, "CNT_C1_BYTE_ACCEPTED read 200, expected 300"), "bytes of both class 1 packets");
+  int wrong = 0;
+  for (const std::string& error : bench.model.errors()) {
+    if (error.find("CNT_C2_BYTE_DROPPED read 9364, expected 64") != std::string::npos) continue;
+    if (error.find("CNT_C2_BYTE_DROPPED read 9300") != std::string::npos) continue;
+    if (error.find("CNT_C1_BYTE_ACCEPTED read 200") != std::string::npos) continue;
+    std::fprintf(stderr, "  class counters: %s\n", error.c_str());
+    ++wrong;
+  }
+  check(wrong == 0, "class counter reads in their windows");
+
+  // byte counters wrap at 32 bits
+  ReadPrediction wrap;
+  wrap.mapped = true;
+  wrap.alternatives.push_back({{0, 0xFFFFFFFFu, 0xFFFFFF00u, 0x10u}});
+  check(wrap.allows(0xFFFFFFF0u) && wrap.allows(0x5) && !wrap.allows(0x20) && !wrap.allows(0xFFFFFE00u),
+        "counter range across the wrap");
+
+  ReadPrediction window = bench.model.predict_read(111, 113, c2_bytes);
+  check(window.settled && window.allows(64) && window.allows(9364) && !window.allows(9300) &&
+            !window.allows(9365),
+        "class byte count before or after one decision");
+}
+
+// =============================================================================
+// Grants to an unlocked card
+// =============================================================================
+
+// A word with a good CRC and no marker is refused before the first lock and
+// after a loss of lock, and its grants are not taken
+void test_unlocked_words() {
+  Settings settings = iq8_settings();
+  settings.grant_delay = 4;
+  settings.lock_loss = 1;
+  Bench bench(settings);
+  bench.model.enable(10);
+  const int voq = 2 * 4 + 1;
+  bench.grant_at(10, grant_word(0x20, false, voq));
+  bench.grant_at(11, grant_word(11, false, voq));
+  bench.grant_at(12, grant_word(0x40, true, voq));
+  bench.grant_at(13, grant_word(0x41, false, voq));
+  bench.grant_at(14, grant_word(0x42, false));
+  for (uint64_t slot = 15; slot < 20; ++slot) bench.grant_at(slot, grant_word(static_cast<int>(0x34 + slot), false, voq));
+  bench.grant_at(20, grant_word(0x10, false, voq));
+  for (uint64_t slot = 21; slot < 300; ++slot) bench.grant_at(slot, grant_word(static_cast<int>(slot), false, voq));
+
+  check(bench.out(14).cell[0].kind == CELL_NONE && bench.out(15).cell[0].kind == CELL_NONE,
+        "no cell for the grants of unlocked words");
+  lps::IngressWord word15 = lps::IngressWord::unpack(bench.out(15).ing_word);
+  check(word15.status == 0 && word15.seq == 11, "unlocked word with its own seq not accepted");
+  SlotOutput out16 = bench.out(16);
+  check(out16.cell[0].kind == CELL_NULL && out16.cell[0].null_kind == NULL_PHANTOM,
+        "grant of the marker word taken");
+  check(bench.out(17).cell[0].kind == CELL_NULL, "grant of the locked word taken");
+
+  // the sequence error of slot 20 drops lock, words refused to slot 276
+  bench.run_to(300 * 8);
+  check(bench.model.counter(CNT_GRANT_SEQ) == 1 && bench.model.counter(CNT_LOCK_LOST) == 1, "one loss of lock");
+  SlotOutput late = bench.out(290);
+  lps::IngressWord word = lps::IngressWord::unpack(late.ing_word);
+  check(late.ing_valid && word.status == 0 && late.cell[0].kind == CELL_NONE,
+        "unlocked words after the withhold not accepted");
+  check(bench.model.counter(CNT_GRANT_SEQ) == 1, "unlocked words are no sequence errors");
+  check(bench.model.counter(CNT_NULL_PHANTOM) == 7, "only locked grants give null cells, " + std::to_string(bench.model.counter(CNT_NULL_PHANTOM)));
+  bench.model.finish();
+  check_clean(bench.model, "unlocked words");
+}
+
+// =============================================================================
+// Register map
+// =============================================================================
+
+bool reads(const CardModel& model, uint64_t cycle, uint32_t address, uint32_t value) {
+  ReadPrediction prediction = model.predict_read(cycle, cycle + 10, address);
+  return prediction.mapped && prediction.allows(value);
+}
+
+void test_register_map() {
+  check(reads(CardModel(iq_settings()), 0, 0x000, 0x4C014164), "BUILD_ID of ITM-IQ");
+  check(reads(CardModel(cioq2_settings()), 0, 0x000, 0x4C014264), "BUILD_ID of ITM-CIOQ2");
+  check(reads(CardModel(iq8_settings()), 0, 0x000, 0x4C014108), "BUILD_ID of itm_iq8");
+  check(reads(CardModel(cioq8_settings()), 0, 0x000, 0x4C014208), "BUILD_ID of itm_cioq8");
+  check(reads(CardModel(iq_settings()), 0, 0x020, 16384), "DRAM_PAGES of ITM-IQ after reset");
+
+  Settings settings = iq8_settings();
+  Bench bench(settings);
+  bench.model.enable(20);
+  CardModel& model = bench.model;
+
+  // reset values
+  struct Reset { uint32_t address; uint32_t value; };
+  const Reset resets[] = {{0x004, 0},          {0x00C, 24},    {0x010, 32},         {0x014, 0x0804},
+                          {0x018, 0},          {0x01C, 0},     {0x020, 64},         {0x024, 0},
+                          {0x028, 4},          {0x02C, 0},     {0x030, 0},          {0x034, 0},
+                          {0x050, 0x0407FFFF}, {0x05C, 0x0407FFFF}, {0x008, 0}};
+  for (const Reset& entry : resets)
+    check(reads(model, 40, entry.address, entry.value), "reset value of " + std::to_string(entry.address));
+  check(!reads(model, 40, 0x024, 0x00010000), "reserved bits read zero");
+  check(!model.predict_read(40, 50, 0x044).mapped && !model.predict_read(40, 50, 0x14C).mapped &&
+            !model.predict_read(40, 50, 0x1C0).mapped,
+        "unmapped addresses");
+
+  // merge by strobe and read back, before the enable
+  model.observe_write(60, 70, 0x014, 0x00001234, 0x2);
+  model.observe_write(80, 90, 0x034, 0x000001FF);
+  model.observe_write(100, 110, 0x00C, 40);
+  model.observe_write(120, 130, 0x030, 0xFFFFFFFF);
+  check(reads(model, 140, 0x014, 0x1204), "BUCKET merged by byte");
+  check(reads(model, 140, 0x034, 0xFF) && reads(model, 140, 0x00C, 40) && reads(model, 140, 0x030, 7),
+        "VOQ_SEL, GRANT_DELAY and IRQ_ENABLE as written");
+  check(reads(model, 140, 0x038, 0) && reads(model, 140, 0x03C, 0) && reads(model, 140, 0x040, 0),
+        "VOQ window of an output above the build reads zero");
+  check(model.register_value(0x014) == 0x1204 && model.register_value(0x000) == 0x4C014108, "register values");
+
+  // the read across a write may see either value
+  ReadPrediction across = model.predict_read(65, 68, 0x014);
+  check(across.allows(0x0804) && across.allows(0x1204) && !across.allows(0x1234), "read across a write");
+
+  // STATUS over the enable and the walk of 64 pages
+  check(reads(model, 20 * 8 - 30, 0x008, 0) && !reads(model, 20 * 8 - 30, 0x008, 2), "STATUS before the enable");
+  check(reads(model, 20 * 8 + 20, 0x008, 2) && !reads(model, 20 * 8 + 20, 0x008, 1), "STATUS.building in the walk");
+  check(reads(model, 20 * 8 + 100, 0x008, 0x00400001) && !reads(model, 20 * 8 + 100, 0x008, 0x00400003) &&
+            !reads(model, 20 * 8 + 100, 0x008, 0x00000001),
+        "STATUS.ready with every page free");
+  check(reads(model, 20 * 8 + 100, 0x004, 1) && !reads(model, 20 * 8 + 100, 0x004, 0), "CTRL.enable");
+
+  // writes the card must refuse
+  model.observe_write(300, 310, 0x00C, 3);
+  model.observe_write(320, 330, 0x020, 32);
+  model.observe_write(340, 350, 0x004, 0);
+  model.observe_write(360, 370, 0x050, 0x09000010);
+  model.observe_write(380, 390, 0x014, 0x0100);
+  model.observe_write(400, 410, 0x010, 0);
+  model.observe_write(420, 430, 0x028, 0x100);
+  check(has_error(model, "GRANT_DELAY taken, pslverr expected"), "GRANT_DELAY out of range");
+  check(has_error(model, "DRAM_PAGES taken, pslverr expected (written while CTRL.enable is set)"),
+        "DRAM_PAGES while enabled");
+  check(has_error(model, "CTRL.enable cleared while set"), "CTRL cleared while enabled");
+  check(has_error(model, "alpha code above 8"), "alpha code 9");
+  check(has_error(model, "BUCKET rate or depth 0") && has_error(model, "FLUSH_TIMEOUT 0") &&
+            has_error(model, "LOCK_LOSS 0"),
+        "zero fields");
+  check(model.errors().size() == 7, "only the refused writes reported");
+  check(reads(model, 500, 0x020, 64) && reads(model, 500, 0x028, 4), "refused writes leave the register");
+
+  // reads of every register in their windows
+  model.observe_register(500, 510, 0x000, 0x4C014108);
+  model.observe_register(500, 510, 0x014, 0x1204);
+  model.observe_register(500, 510, 0x008, 0x00400001);
+  model.observe_register(500, 510, 0x030, 0x0F);
+  model.observe_register(500, 510, 0x048, 0x12345678);
+  bench.run_to(700);
+  model.finish();
+  check(has_error(model, "IRQ_ENABLE read 0xf, expected 0x7"), "IRQ_ENABLE reserved bits");
+  check(model.errors().size() == 8, "other reads as predicted");
+}
+
+// =============================================================================
+// Register writes during traffic
+// =============================================================================
+
+// Slot outputs of a reference run, given as observations to the model
+std::vector<std::pair<bool, uint64_t>> ingress_words(const Settings& settings, uint64_t enable,
+                                                     const std::vector<std::pair<uint64_t, uint64_t>>& grants,
+                                                     uint64_t slots) {
+  Bench reference(settings);
+  reference.grants = grants;
+  reference.model.enable(enable);
+  std::vector<std::pair<bool, uint64_t>> words;
+  for (uint64_t slot = 0; slot < slots; ++slot) {
+    SlotOutput out = reference.out(slot);
+    words.push_back({out.ing_valid, out.ing_word});
+  }
+  return words;
+}
+
+// Errors of a run whose LOCK_LOSS write spans the receipt of slot 22, fed
+// the words of a card whose LOCK_LOSS was the given value throughout
+// How the testbench tells the model of the write
+enum WriteNotice { NOTICE_AHEAD, NOTICE_LIVE, NOTICE_REFUSED };
+
+size_t lock_loss_run(int card_lock_loss, uint64_t write_first, uint64_t write_last, int* branches_seen,
+                     uint32_t* lost, bool show = true, WriteNotice notice = NOTICE_AHEAD) {
+  Settings settings = iq8_settings();
+  settings.grant_delay = 4;
+  std::vector<std::pair<uint64_t, uint64_t>> grants;
+  grants.push_back({10, grant_word(0x10, true)});
+  for (uint64_t slot = 11; slot < 120; ++slot) {
+    bool error = slot >= 20 && slot <= 23;
+    grants.push_back({slot, grant_word(static_cast<int>(0x10 + slot - 10 + (error ? 0x80 : 0)), false)});
+  }
+  Settings card = settings;
+  card.lock_loss = card_lock_loss;
+  std::vector<std::pair<bool, uint64_t>> words = ingress_words(card, 10, grants, 60);
+
+  Bench bench(settings);
+  bench.grants = grants;
+  bench.model.enable(10);
+  if (notice == NOTICE_AHEAD) bench.model.observe_write(write_first, write_last, 0x028, 3);
+  *branches_seen = 1;
+  bool ended = notice == NOTICE_AHEAD;
+  for (uint64_t slot = 0; slot < 60; ++slot) {
+    bench.model.observe_ingress(slot, words[slot].first, words[slot].second);
+    if (!ended && write_first / 8 == slot) bench.model.observe_write_start(write_first, 0x028, 3);
+    bench.run_to(slot * 8 + 7);
+    *branches_seen = std::max(*branches_seen, bench.model.branches());
+    if (!ended && slot * 8 + 7 >= write_last) {
+      ended = true;
+      if (notice == NOTICE_LIVE) bench.model.observe_write(write_first, write_last, 0x028, 3);
+      else bench.model.observe_write_refused(write_first, write_last, 0x028, 3);
+    }
+  }
+  bench.model.observe_register(59 * 8, 59 * 8 + 4, counter_address(CNT_LOCK_LOST), 1);
+  bench.model.finish();
+  *lost = bench.model.counter(CNT_LOCK_LOST);
+  for (const std::string& error : bench.model.errors())
+    if (show) std::fprintf(stderr, "  lock loss write: %s\n", error.c_str());
+  check(bench.model.branches() == 1, "one branch left at the end");
+  return bench.model.errors().size();
+}
+
+void test_lock_loss_write() {
+  int branches = 0;
+  uint32_t lost = 0;
+
+  // LOCK_LOSS 4 to 3 in a window that holds the third error (slot 22): a
+  // card that switched before it loses lock there, one that switched after
+  // loses it at the fourth error
+  check(lock_loss_run(3, 22 * 8 - 5, 22 * 8 + 5, &branches, &lost) == 0 && branches == 2 && lost == 1,
+        "LOCK_LOSS switched before the receipt in its window");
+  check(lock_loss_run(4, 22 * 8 - 5, 22 * 8 + 5, &branches, &lost) == 0 && branches == 2 && lost == 1,
+        "LOCK_LOSS switched after the receipt in its window");
+
+  // the window ends at the receipt, so the new value is certain there
+  check(lock_loss_run(4, 22 * 8 - 5, 22 * 8, &branches, &lost, false) > 0 && branches == 1,
+        "old LOCK_LOSS after the window reported");
+
+  // the write given at the start of the access and at its end
+  check(lock_loss_run(3, 21 * 8 - 5, 23 * 8 + 5, &branches, &lost, true, NOTICE_LIVE) == 0 && branches >= 2 &&
+            lost == 1,
+        "LOCK_LOSS given live, switched before the third error");
+  check(lock_loss_run(4, 21 * 8 - 5, 23 * 8 + 5, &branches, &lost, true, NOTICE_LIVE) == 0 && lost == 1,
+        "LOCK_LOSS given live, switched after the third error");
+  check(lock_loss_run(4, 21 * 8 - 5, 22 * 8 - 1, &branches, &lost, false, NOTICE_LIVE) > 0,
+        "LOCK_LOSS given live, old value after the access reported");
+
+  // a write that the card refused leaves the old value in every event
+  check(lock_loss_run(4, 21 * 8 - 5, 23 * 8 + 5, &branches, &lost, false, NOTICE_REFUSED) == 1,
+        "LOCK_LOSS refused, card as before and the refusal reported");
+
+  // a loss at the second error fits neither value
+  check(lock_loss_run(2, 22 * 8 - 5, 22 * 8 + 5, &branches, &lost, false) > 0,
+        "loss of lock outside both values reported");
+}
+
+// Two full cells of one packet hold the cap of class 0, and a write raises
+// it while the next packets start
+struct AdmissionWrite {
+  Settings settings;
+  std::vector<uint8_t> first = bytes_of(472, 50);
+  std::vector<uint8_t> second = bytes_of(100, 51);
+  std::vector<uint8_t> third = bytes_of(100, 52);
+  uint64_t page = 0;
+
+  AdmissionWrite() {
+    settings = iq8_settings();
+    settings.cap = {2, 0x7FFFF, 0x7FFFF, 0x7FFFF};
+    settings.flush_timeout = 1;
+    page = settings.dram_base + 3 * kPageBytes;
+  }
+
+  // Packets at 300 and 306, the cap raised to 10 in cycles 298 to 310
+  size_t run(bool second_in, bool third_in, Verdict* verdicts) {
+    Bench bench(settings);
+    bench.model.enable(2);
+    bench.model.observe_write(298, 310, 0x050, 0x0400000A);
+    int ids[3];
+    ids[0] = bench.model.packet(make_packet(200, 0, 0, first));
+    ids[1] = bench.model.packet(make_packet(300, 0, 0, second));
+    ids[2] = bench.model.packet(make_packet(306, 0, 0, third));
+    Cell cell0 = full_cell(0, 0, 0, first, 0, true, false);
+    Cell cell1 = full_cell(0, 0, 1, first, 236, false, true);
+    bench.model.write(220, page, cell0.data());
+    bench.model.write(221, page + 256, cell1.data());
+
+    std::vector<Segment> segments;
+    int offset = 0;
+    if (second_in) {
+      segments.push_back({offset, 100, false, true, true, &second, 0, 100});
+      offset += 104;
+    }
+    if (third_in) {
+      segments.push_back({offset, 100, false, true, true, &third, 0, 100});
+      offset += 104;
+    }
+    if (offset > 0) {
+      Cell cell2 = build_cell(0, 0, 0, 2, offset, segments);
+      bench.model.write(400, page + 512, cell2.data());
+    }
+    bench.run_to(2400);
+    bench.model.finish();
+    for (int k = 0; k < 3; ++k) verdicts[k] = bench.model.verdict(ids[k]);
+    for (const std::string& error : bench.model.errors())
+      if (third_in) std::fprintf(stderr, "  admission write: %s\n", error.c_str());
+    return bench.model.errors().size();
+  }
+};
+
+void test_admission_write() {
+  AdmissionWrite scene;
+  Verdict verdicts[3];
+
+  // both packets after the switch
+  check(scene.run(true, true, verdicts) == 0 && verdicts[1] == VERDICT_ADMIT && verdicts[2] == VERDICT_ADMIT,
+        "cap raised before both packets");
+
+  // the switch between them
+  check(scene.run(false, true, verdicts) == 0 && verdicts[1] == VERDICT_DROP_ADMISSION &&
+            verdicts[2] == VERDICT_ADMIT,
+        "cap raised between the packets");
+
+  // the first packet saw the new cap, so the second must too
+  check(scene.run(true, false, verdicts) > 0, "packet after a packet that saw the new cap dropped, reported");
+}
+
+// A FLUSH_TIMEOUT write lets a cell behind older ones close by the sweep
+size_t flush_run(uint64_t write_first, uint64_t write_last) {
+  Settings settings = iq8_settings();
+  settings.flush_timeout = 100;
+  Bench bench(settings);
+  bench.model.enable(2);
+  if (write_last > 0) bench.model.observe_write(write_first, write_last, 0x010, 5);
+  std::vector<uint8_t> first = bytes_of(472, 60);
+  std::vector<uint8_t> second = bytes_of(100, 61);
+  bench.model.packet(make_packet(200, 0, 0, first));
+  bench.model.packet(make_packet(300, 0, 0, second));
+  uint64_t page = settings.dram_base;
+  Cell cell0 = full_cell(0, 0, 0, first, 0, true, false);
+  Cell cell1 = full_cell(0, 0, 1, first, 236, false, true);
+  Cell cell2 = build_cell(0, 0, 0, 2, 104, {{0, 100, false, true, true, &second, 0, 100}});
+  bench.model.write(220, page, cell0.data());
+  bench.model.write(221, page + 256, cell1.data());
+  bench.model.write(48 * 8, page + 512, cell2.data());
+  bench.run_to(800);
+  bench.model.finish();
+  return bench.model.errors().size();
+}
+
+// A cell behind older ones that the sweep never closes, run to the slot
+bool flush_stuck(uint64_t slots) {
+  Settings settings = iq8_settings();
+  settings.flush_timeout = 5;
+  Bench bench(settings);
+  bench.model.enable(2);
+  std::vector<uint8_t> first = bytes_of(472, 62);
+  std::vector<uint8_t> second = bytes_of(100, 63);
+  bench.model.packet(make_packet(200, 0, 0, first));
+  bench.model.packet(make_packet(300, 0, 0, second));
+  Cell cell0 = full_cell(0, 0, 0, first, 0, true, false);
+  Cell cell1 = full_cell(0, 0, 1, first, 236, false, true);
+  bench.model.write(220, settings.dram_base, cell0.data());
+  bench.model.write(221, settings.dram_base + 256, cell1.data());
+  bench.run_to(slots * 8);
+  return has_error(bench.model, "cell 2 of VOQ 0 still open");
+}
+
+void test_flush_write() {
+  // queued by slot 37 + 5 + 32, then two token intervals and the margin
+  check(!flush_stuck(37 + 5 + 32 + 2 * 4 + 64), "cell open within its flush bound");
+  check(flush_stuck(37 + 5 + 32 + 2 * 4 + 66), "cell open past its flush bound reported");
+
+  check(flush_run(0, 0) == 1, "sweep close before the timeout reported");
+  check(flush_run(45 * 8 - 3, 45 * 8 + 20) == 0, "sweep close after a FLUSH_TIMEOUT write");
+  check(flush_run(49 * 8, 49 * 8 + 20) == 1, "FLUSH_TIMEOUT written after the close");
+}
+
+// IRQ_STATUS clears and VOQ_SEL writes as seen by reads
+void test_irq_and_select_writes() {
+  Settings settings = iq8_settings();
+  Bench bench(settings);
+  bench.model.enable(2);
+  std::vector<uint8_t> data = bytes_of(100, 70);
+  Cell cell = build_cell(0, 1, 2, 0, 104, {{0, 100, false, true, true, &data, 0, 100}});
+  bench.model.packet(make_packet(200, 1, 2, data));
+  bench.model.write(220, settings.dram_base, cell.data());
+  bench.model.write_response(230, true);
+  bench.model.observe_write(100, 120, 0x034, 1 * 4 + 2);
+  bench.model.observe_write(300, 320, 0x034, 0);
+  bench.run_to(400);
+  check(bench.model.irq_status() == IRQ_WRITE_ERR, "write error interrupt");
+  check(reads(bench.model, 330, 0x02C, 1) && !reads(bench.model, 330, 0x02C, 0), "IRQ_STATUS set after the error");
+
+  // the record of the response in phase 6 of slot 28 is announced in
+  // phase 5 of slot 29, and a read across it may see either count
+  check(reads(bench.model, 200, 0x038, 0) && !reads(bench.model, 200, 0x038, 1), "VOQ_OCC before the announce");
+  check(reads(bench.model, 260, 0x038, 1) && !reads(bench.model, 260, 0x038, 0), "VOQ_OCC after the announce");
+  ReadPrediction announce = bench.model.predict_read(29 * 8 + 2, 29 * 8 + 8, 0x038);
+  check(announce.allows(0) && announce.allows(1) && !announce.allows(2), "VOQ_OCC across the announce");
+  check(reads(bench.model, 250, 0x03C, 1) && reads(bench.model, 250, 0x040, 1), "VOQ_CELLS and VOQ_PAGES");
+  check(reads(bench.model, 330, 0x03C, 0) && !reads(bench.model, 330, 0x03C, 1), "VOQ window after VOQ_SEL");
+  ReadPrediction across = bench.model.predict_read(305, 315, 0x03C);
+  check(across.allows(0) && across.allows(1), "VOQ window across a VOQ_SEL write");
+
+  bench.model.observe_write(500, 520, 0x02C, 1);
+  bench.run_to(600);
+  check(reads(bench.model, 540, 0x02C, 0) && !reads(bench.model, 540, 0x02C, 1), "IRQ_STATUS cleared");
+  ReadPrediction during = bench.model.predict_read(505, 510, 0x02C);
+  check(during.allows(0) && during.allows(1), "IRQ_STATUS read across its clear");
+  bench.model.finish();
+}
+
 
 // =============================================================================
 // Closed loop
@@ -693,12 +1194,20 @@ class LoopCard {
     reassembled_.resize(256);
   }
 
+  // A register write in cycles first to last, which the card takes in a
+  // random cycle of that window
+  void write_at(uint64_t first, uint64_t last, uint32_t address, uint32_t value) {
+    uint64_t at = first + random_() % (last - first + 1);
+    switches_.push_back({first, last, at, address, value});
+  }
+
   void run(uint64_t cycles, uint64_t traffic_end) {
     model_.enable(kEnableSlot);
     uint64_t next_packet = model_.ready_cycle() + 64;
     for (uint64_t cycle = 0; cycle < cycles; ++cycle) {
       uint64_t slot = slot_of(cycle);
       int phase = phase_of(cycle);
+      register_writes(cycle);
       if (phase == 0) start_slot(slot);
       if (cycle >= next_packet && cycle < traffic_end) next_packet = send_packet(cycle);
       if (packet_end_ && cycle == packet_end_->first) end_packet();
@@ -740,9 +1249,12 @@ class LoopCard {
     bool busy = false;                          // packet in progress
   };
 
+  struct Switch { uint64_t first, last, at; uint32_t address, value; };
+
   Settings settings_;
   CardModel model_;
   std::mt19937 random_;
+  std::vector<Switch> switches_;
   std::deque<int> free_pages_;
   long taken_ = 0;
   std::vector<uint64_t> returns_;               // decision slots of page returns
@@ -759,6 +1271,25 @@ class LoopCard {
 
   int chance(int percent) { return static_cast<int>(random_() % 100) < percent; }
   int pick(int low, int high) { return low + static_cast<int>(random_() % (high - low + 1)); }
+
+  // ---- register writes: the model is told at both ends of the access ----
+
+  void register_writes(uint64_t cycle) {
+    for (const Switch& write : switches_) {
+      if (cycle == write.first) model_.observe_write_start(write.first, write.address, write.value);
+      if (cycle == write.at) {
+        uint32_t value = write.value;
+        if (write.address == 0x010) settings_.flush_timeout = static_cast<int>(value & 0xFFFF);
+        if (write.address == 0x024) settings_.adm_reserve = static_cast<int>(value & 0x7FFF);
+        if (write.address >= 0x050 && write.address <= 0x05C) {
+          int tclass = static_cast<int>((write.address - 0x050) / 4);
+          settings_.cap[tclass] = value & 0x7FFFF;
+          settings_.alpha[tclass] = static_cast<int>((value >> 24) & 0xF);
+        }
+      }
+      if (cycle == write.last) model_.observe_write(write.first, write.last, write.address, write.value);
+    }
+  }
 
   // ---- slot start: tokens, departures, sweep, grants ----
 
@@ -982,8 +1513,12 @@ class LoopCard {
   }
 };
 
-void test_closed_loop(const Settings& settings, const std::string& name, unsigned seed) {
+struct LoopWrite { uint64_t first; uint64_t last; uint32_t address; uint32_t value; };
+
+void test_closed_loop(const Settings& settings, const std::string& name, unsigned seed,
+                      const std::vector<LoopWrite>& writes = {}) {
   LoopCard card(settings, seed);
+  for (const LoopWrite& write : writes) card.write_at(write.first, write.last, write.address, write.value);
   card.run(120000, 90000);
   CardModel& model = card.model();
   int shown = 0;
@@ -1020,6 +1555,13 @@ int main() {
   test_abort();
   test_lock_and_status();
   test_departures();
+  test_class_counters();
+  test_unlocked_words();
+  test_register_map();
+  test_lock_loss_write();
+  test_admission_write();
+  test_flush_write();
+  test_irq_and_select_writes();
   test_closed_loop(iq8_settings(), "loop iq8", 1);
   test_closed_loop(cioq8_settings(), "loop cioq8", 2);
   Settings starved = iq8_settings();
@@ -1033,6 +1575,16 @@ int main() {
   tight.cap = {20, 20, 40, 40};
   tight.alpha = {0, 2, 4, 8};
   test_closed_loop(tight, "loop cioq8 few pages", 4);
+
+  // admission and sweep registers written during traffic, each taken in a
+  // random cycle of a 120-cycle access
+  const std::vector<LoopWrite> writes = {
+      {20000, 20120, 0x050, 0x00000004}, {30000, 30120, 0x024, 0},   {40000, 40120, 0x054, 0x0007FFFF},
+      {50000, 50120, 0x050, 0x08000014}, {60000, 60120, 0x010, 4},   {70000, 70120, 0x024, 4},
+      {80000, 80120, 0x010, 200},        {85000, 85120, 0x05C, 0x00000002},
+  };
+  for (unsigned seed = 6; seed < 12; ++seed)
+    test_closed_loop(tight, "loop cioq8 register writes " + std::to_string(seed), seed, writes);
   test_closed_loop(cioq2_settings(), "loop cioq2", 5);
   std::printf("itm model: %d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
