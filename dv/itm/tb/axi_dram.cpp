@@ -32,6 +32,7 @@ AxiDram::AxiDram(const CaseSpec& spec, uint64_t seed, uint64_t base, int pages)
   // Old contents are random, so that a lost write shows as a bad header.
   memory_.resize(size_);
   for (uint8_t& byte : memory_) byte = static_cast<uint8_t>(rng_());
+  good_cell_.assign(size_ / kCellBytes, false);
 }
 
 void AxiDram::error(long cycle, const std::string& text) {
@@ -82,6 +83,7 @@ void AxiDram::edge(const AxiSample& s, const AxiDrive& d, long cycle, bool in_re
   if (s.awvalid && d.awready) {
     check_address(s.aw, kWriteId, "AW", cycle);
     aw_open_.push_back(Write{s.aw.addr});
+    writes_open_max_ = std::max(writes_open_max_, writes_outstanding());
     if (writes_outstanding() > kWriteCells)
       error(cycle, "more than " + std::to_string(kWriteCells) + " writes outstanding");
   }
@@ -119,8 +121,21 @@ void AxiDram::edge(const AxiSample& s, const AxiDrive& d, long cycle, bool in_re
       response.done.error = spec_.dram.write_error > 0.0 && unit_(rng_) < spec_.dram.write_error;
       if (!b_queue_.empty()) response.ready = std::max(response.ready, b_queue_.back().ready);
       const uint64_t offset = done.addr - base_;
-      if (!response.done.error && done.addr >= base_ && offset + kCellBytes <= size_)
+      const bool inside = done.addr >= base_ && offset + kCellBytes <= size_;
+
+      // A write over a cell location that already holds a good cell of the
+      // run fails, so that the card reads the older cell back.
+      if (inside && !response.done.error && spec_.dram.rewrite_error > 0.0 && good_cell_[offset / kCellBytes] &&
+          unit_(rng_) < spec_.dram.rewrite_error) {
+        response.done.error = true;
+        ++rewrites_failed_;
+        const uint8_t* old = memory_.data() + offset;
+        if (old[5] != done.data[5]) ++rewrites_other_voq_;
+      }
+      if (!response.done.error && inside) {
         std::memcpy(memory_.data() + offset, done.data.data(), kCellBytes);
+        good_cell_[offset / kCellBytes] = true;
+      }
       b_queue_.push_back(response);
       aw_open_.pop_front();
     }
@@ -131,6 +146,7 @@ void AxiDram::edge(const AxiSample& s, const AxiDrive& d, long cycle, bool in_re
     Response& response = b_queue_.front();
     response.done.cycle = cycle;
     if (response.done.error) ++write_errors_;
+    else ++writes_good_;
     writes_done_.push_back(response.done);
     b_queue_.pop_front();
   }
@@ -149,6 +165,7 @@ void AxiDram::edge(const AxiSample& s, const AxiDrive& d, long cycle, bool in_re
     if (s.ar.addr >= base_ && offset + kCellBytes <= size_)
       std::memcpy(read.data.data(), memory_.data() + offset, kCellBytes);
     reads_.push_back(read);
+    reads_open_max_ = std::max(reads_open_max_, static_cast<long>(reads_.size()));
     reads_issued_.push_back({s.ar.addr, cycle});
     if (static_cast<long>(reads_.size()) > kHeadCells)
       error(cycle, "more than " + std::to_string(kHeadCells) + " reads outstanding");

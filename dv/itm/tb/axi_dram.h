@@ -111,6 +111,11 @@ class AxiDram {
   long write_errors() const { return write_errors_; }
   long read_errors() const { return read_errors_; }
   long read_latency_max() const { return read_latency_max_; }
+  long writes_open_max() const { return writes_open_max_; }
+  long reads_open_max() const { return reads_open_max_; }
+  long rewrites_failed() const { return rewrites_failed_; }
+  long rewrites_other_voq() const { return rewrites_other_voq_; }
+  long writes_good() const { return writes_good_; }
   long r_busy_cycles() const { return r_busy_cycles_; }
   bool idle() const { return aw_open_.empty() && b_queue_.empty() && reads_.empty(); }
 
@@ -144,6 +149,7 @@ class AxiDram {
   uint64_t base_;
   uint64_t size_;
   std::vector<uint8_t> memory_;
+  std::vector<bool> good_cell_;   // per cell location, a good write of the run
 
   AxiDrive out_;
   std::deque<Write> aw_open_;     // AW taken, W not complete
@@ -168,6 +174,11 @@ class AxiDram {
   long read_errors_ = 0;
   long read_latency_max_ = 0;
   long r_busy_cycles_ = 0;
+  long writes_open_max_ = 0;
+  long reads_open_max_ = 0;
+  long rewrites_failed_ = 0;
+  long rewrites_other_voq_ = 0;
+  long writes_good_ = 0;
 };
 
 }  // namespace itm_tb

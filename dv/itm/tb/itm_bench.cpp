@@ -27,6 +27,7 @@ constexpr long kCandidates = 24;        // enable slots tried at most
 constexpr long kQuietSlots = 64;        // slots without progress before the drop counters are read
 constexpr long kCoreResetSlots = 10;    // rst_n low during traffic
 constexpr size_t kErrorLimit = 12;       // errors printed per check
+constexpr long kSnapshotRotation = 256;  // slots in which every VOQ is reported once
 
 // registers
 constexpr uint32_t kBuildId = 0x000;
@@ -45,12 +46,15 @@ constexpr uint32_t kVoqOcc = 0x038;
 constexpr uint32_t kVoqCells = 0x03C;
 constexpr uint32_t kVoqPages = 0x040;
 constexpr uint32_t kCounterBase = 0x100;
-constexpr int kCounters = 18;
+constexpr int kCounters = 19;
 const char* const kCounterNames[kCounters] = {
-    "CNT_PKT_ACCEPTED",   "CNT_DROP_META",     "CNT_DROP_NOT_READY", "CNT_DROP_ADMISSION", "CNT_ABORT",
-    "CNT_CELL_CLOSED",    "CNT_EARLY_CLOSE",   "CNT_CELL_ANNOUNCED", "CNT_CELL_DEPARTED",  "CNT_NULL_LATE",
-    "CNT_NULL_PHANTOM",   "CNT_NULL_READ_ERR", "CNT_GRANT_CRC",      "CNT_GRANT_SEQ",      "CNT_GRANT_MISSING",
-    "CNT_LOCK_LOST",      "CNT_DRAM_WRITE_ERR", "CNT_DRAM_READ_ERR"};
+    "CNT_PKT_ACCEPTED",   "CNT_DROP_META",      "CNT_DROP_NOT_READY", "CNT_DROP_ADMISSION", "CNT_ABORT",
+    "CNT_CELL_CLOSED",    "CNT_EARLY_CLOSE",    "CNT_CELL_ANNOUNCED", "CNT_CELL_DEPARTED",  "CNT_NULL_LATE",
+    "CNT_NULL_PHANTOM",   "CNT_NULL_READ_ERR",  "CNT_GRANT_CRC",      "CNT_GRANT_SEQ",      "CNT_GRANT_MISSING",
+    "CNT_LOCK_LOST",      "CNT_DRAM_WRITE_ERR", "CNT_DRAM_READ_ERR",  "CNT_CELL_WRITTEN"};
+constexpr uint32_t kClassCounterBase = 0x180;   // 16 per class: packets and bytes accepted, then dropped
+const char* const kClassCounterNames[4] = {"PKT_ACCEPTED", "BYTE_ACCEPTED", "PKT_DROPPED", "BYTE_DROPPED"};
+constexpr int kReadySpread = 32;        // cycles either side of the model's ready cycle
 enum CounterIndex {
   kAccepted = 0,
   kDropMeta = 1,
@@ -61,7 +65,8 @@ enum CounterIndex {
   kNullLate = 9,
   kNullPhantom = 10,
   kNullReadErr = 11,
-  kLockLost = 15
+  kLockLost = 15,
+  kWritten = 18
 };
 
 std::string hex(uint64_t value) {
@@ -99,11 +104,13 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
       pages_(spec.pages > 0 ? spec.pages : kBuildPages),
       source_(spec, seed_of(spec.seed + "/packets")),
       dram_(spec, seed_of(spec.seed + "/dram"), spec.dram_base, spec.pages > 0 ? spec.pages : kBuildPages),
-      checker_(kCardPort, spec.dram.write_error > 0.0 || spec.dram.read_error > 0.0),
+      checker_(kCardPort, spec.dram.write_error > 0.0 || spec.dram.read_error > 0.0 || spec.dram.rewrite_error > 0.0),
       background_spec_(background_of(spec)),
       background_(background_spec_, seed_of(spec.seed + "/background")),
       crossbar_(kGrants) {
   xbar_ = tb::XbarConfig(kGrants);
+  grant_delay_ = spec.grant_delay;
+  fault_rng_.seed(seed_of(spec.seed + "/faults"));
 
   // links of the scheduler ports, the card's from the case
   for (int p = 0; p < kPorts; ++p) {
@@ -244,6 +251,10 @@ void Bench::reset_core() {
   packets_base_ = source_.packets_started();
   write_errors_base_ = dram_.write_errors();
   read_errors_base_ = dram_.read_errors();
+  writes_good_base_ = dram_.writes_good();
+  irq_base_ = IrqBase{dram_.write_errors(), dram_.read_errors(), 0, 0};
+  class_taken_.fill(ClassTally{});
+  if (spec_.core_reset_delay > 0) grant_delay_ = spec_.core_reset_delay;
   checker_ = CellChecker(kCardPort, checker_.errors_expected());
   records_.clear();
   occupancy_.fill(0);
@@ -266,6 +277,8 @@ void Bench::reset_core() {
   model_log_.clear();
   model_logging_ = true;
   select_at_ = -1;
+  model_ids_.clear();
+  model_packets_ = 0;
 #endif
 
   run_slots(kCoreResetSlots);
@@ -273,6 +286,37 @@ void Bench::reset_core() {
   while (core_in_reset_) advance();
   configure();
   wait_ready();
+}
+
+// A core reset of the scheduler alone. Its image, links and crossbar start
+// again from reset while the card keeps its cells, so the card must lock on
+// the new marker and the snapshots must repair the image. Cells granted
+// before the reset carry the old epoch and are dropped at the crossbar.
+void Bench::reset_scheduler() {
+  figure("scheduler reset at slot", std::to_string(grid_slot_));
+  rtt_errors_base_ -= scheduler_->counter(kCardPort, lps::EVENT_RTT_ERR);
+  ++epoch_;
+  scheduler_ = std::make_unique<lps::Model>(scheduler_cfg_);
+  tx_valid_.fill(false);
+  tx_word_.fill(0);
+  for (auto& row : xbar_)
+    for (tb::XbarEntry& entry : row) entry = tb::XbarEntry{};
+}
+
+// Registers written during traffic. The testbench's own copies of
+// LOCK_LOSS, IRQ_ENABLE and the interrupt events follow the write.
+void Bench::traffic_write(const RegisterWrite& write) {
+  reg_write(write.address, write.data);
+  if (write.address == kLockLoss) lock_loss_ = static_cast<int>(write.data & 0xFF);
+  if (write.address == kIrqEnable) irq_enable_ = write.data & kIrqBits;
+  if (write.address == kIrqStatus) {
+    if (write.data & 1) irq_base_.write_errors = dram_.write_errors();
+    if (write.data & 2) {
+      irq_base_.read_errors = dram_.read_errors();
+      irq_base_.discarded = stats_.discarded;
+    }
+    if (write.data & 4) irq_base_.lock_losses = stats_.lock_losses;
+  }
 }
 
 // An APB reset alone during traffic: pready and irq low while presetn is
@@ -344,26 +388,41 @@ uint32_t Bench::reg_read(uint32_t address, bool to_model) {
 }
 
 void Bench::reg_write(uint32_t address, uint32_t data) {
+  const tb::ApbResult result = model_write(address, data);
+  if (result.error) fail("apb", "write of " + hex(data) + " to " + hex(address) + " answered with pslverr");
+}
+
+// A write access with its start and end given to the reference model, so
+// that events during the access may see either value.
+tb::ApbResult Bench::model_write(uint32_t address, uint32_t data) {
   const long first = cycle_;
+#ifdef LPS_ITM_MODEL
+  if (first >= 0)
+    model_call([=](itm::CardModel& model) { model.observe_write_start(static_cast<uint64_t>(first), address, data); });
+#endif
   const tb::ApbResult result = transfer(true, address, data);
   const long last = cycle_;
-  if (result.error) fail("apb", "write of " + hex(data) + " to " + hex(address) + " answered with pslverr");
 #ifdef LPS_ITM_MODEL
-  if (!result.error && first >= 0)
+  const bool refused = result.error;
+  if (first >= 0 && !result.timeout)
     model_call([=](itm::CardModel& model) {
-      model.observe_write(static_cast<uint64_t>(first), static_cast<uint64_t>(last), address, data);
+      if (refused)
+        model.observe_write_refused(static_cast<uint64_t>(first), static_cast<uint64_t>(last), address, data);
+      else
+        model.observe_write(static_cast<uint64_t>(first), static_cast<uint64_t>(last), address, data);
     });
 #else
   (void)first;
   (void)last;
 #endif
+  return result;
 }
 
 void Bench::configure() {
   // the APB side sees the core leave reset through a synchronizer
   for (int k = 0; k < 64; ++k) advance();
 
-  reg_write(kGrantDelay, static_cast<uint32_t>(spec_.grant_delay));
+  reg_write(kGrantDelay, static_cast<uint32_t>(grant_delay_));
   reg_write(kDramBaseLo, static_cast<uint32_t>(spec_.dram_base) & 0xFFFFF000u);
   reg_write(kDramBaseHi, static_cast<uint32_t>(spec_.dram_base >> 32) & 0xFF);
   reg_write(kDramPages, static_cast<uint32_t>(pages_));
@@ -378,6 +437,8 @@ void Bench::configure() {
   if (build_id != build_expected)
     fail("registers", "BUILD_ID bits 15:0 " + hex(build_id) + ", expected " + hex(build_expected));
 
+  // packets may be offered from the enable on, into the free list walk
+  if (spec_.early_packets > 0) early_until_ = source_.packets_started() + spec_.early_packets;
   enable_first_cycle_ = cycle_;
   reg_write(kCtrl, 1);
   enable_last_cycle_ = cycle_;
@@ -387,7 +448,7 @@ void Bench::configure() {
   // unmapped address refuses reads as well
   for (const RegisterWrite& write : spec_.refused) {
     const tb::ApbResult before = transfer(false, write.address, 0);
-    const tb::ApbResult result = transfer(true, write.address, write.data);
+    const tb::ApbResult result = model_write(write.address, write.data);
     const tb::ApbResult after = transfer(false, write.address, 0);
     if (!result.error) fail("registers", "write of " + hex(write.data) + " to " + hex(write.address) + " not refused");
     if (before.error != after.error || before.rdata != after.rdata)
@@ -433,7 +494,12 @@ void Bench::clk_rise() {
   const bool ready = top_->pkt_ready;
   measure_cycle(valid, ready);
   if (valid && ready) {
-    if (beat_.sop) stats_.last_start = cycle_;
+    if (beat_.sop) {
+      stats_.last_start = cycle_;
+      ClassTally& tally = class_taken_[beat_.tclass & 3];
+      ++tally.packets;
+      tally.bytes += static_cast<uint32_t>(beat_.length);
+    }
     ++stats_.progress;
     source_.taken(cycle_, slot_);
   }
@@ -479,6 +545,7 @@ void Bench::clk_fall() {
       cfg.port_enable.assign(kPorts, true);
       cfg.force_down.assign(kPorts, false);
       cfg.quantum.assign(kPorts, {1, 1, 1, 1});
+      scheduler_cfg_ = cfg;
       scheduler_ = std::make_unique<lps::Model>(cfg);
     }
     card_base_slot_ = grid_cycle_ / kPhases;
@@ -498,8 +565,10 @@ void Bench::clk_fall() {
     return;
   }
 
+  const bool early = source_.packets_started() < early_until_;
   const bool generating =
-      generating_ && card_ready_ && grid_slot_ >= traffic_start_ && grid_slot_ < traffic_end_;
+      (generating_ && (card_ready_ || early) && grid_slot_ >= traffic_start_ && grid_slot_ < traffic_end_) ||
+      (early && !generating_);
   beat_ = source_.offer(cycle_, generating);
   drive_packet(beat_);
   axi_ = dram_.drive(cycle_);
@@ -632,6 +701,7 @@ void Bench::handle_axi_events() {
     observed.err = packet.err;
     observed.bytes.resize(static_cast<size_t>(packet.delivered));
     for (int k = 0; k < packet.delivered; ++k) observed.bytes[k] = packet_byte(packet.id, k);
+    model_ids_[packet.id] = model_packets_++;
     model_call([observed](itm::CardModel& model) { model.packet(observed); });
 #endif
   }
@@ -656,7 +726,8 @@ void Bench::slot_work() {
   // grant word and egress status of this slot
   top_->grant_valid = grant_valid_next_;
   top_->grant_word = grant_word_next_;
-  grants_in_.push_back({slot_, grant_valid_next_, grant_word_next_, receive(slot_, grant_valid_next_, grant_word_next_)});
+  grants_in_.push_back({slot_, grant_valid_next_, grant_word_next_, receive(slot_, grant_valid_next_, grant_word_next_),
+                        grant_scheduled_next_, grant_epoch_next_});
   while (grants_in_.size() > 64) grants_in_.pop_front();
 
   const tb::EgressReport report = egress_[kCardPort].report();
@@ -684,6 +755,7 @@ void Bench::slot_work() {
   });
   model_select(slot_);
   model_report();
+  count_full_slot();
 #endif
 }
 
@@ -702,7 +774,9 @@ bool Bench::receive(long slot, bool valid, uint64_t word) {
     lock_.errors = 0;
     return true;
   }
-  if (!lock_.locked || fields.seq == lock_.count) {
+  // an unlocked card takes no grants but a marker's
+  if (!lock_.locked) return false;
+  if (fields.seq == lock_.count) {
     lock_.errors = 0;
     return true;
   }
@@ -734,12 +808,16 @@ void Bench::card_outputs(long slot) {
 #endif
 
   // grant word received D slots before
-  const long received = slot - spec_.grant_delay;
+  const long received = slot - grant_delay_;
   tb::GrantWord grant_word;
+  tb::GrantWord scheduled_word;
+  unsigned epoch = epoch_;
   bool accepted = false;
   for (const GrantIn& entry : grants_in_)
     if (entry.slot == received && entry.accepted) {
       grant_word = tb::decode_grant(entry.word);
+      scheduled_word = tb::decode_grant(entry.scheduled);
+      epoch = entry.epoch;
       accepted = true;
     }
   if (accepted && kGrants == 2 && grant_word.grant[0].valid && grant_word.grant[1].valid &&
@@ -799,13 +877,15 @@ void Bench::card_outputs(long slot) {
       if (voq < kVoqs && occupancy_[voq] - departed[voq] <= 0) ++stats_.phantom;
     }
 
+    // the fabric sees the grant it scheduled, also when the link changed it
     tb::Cell cell;
     cell.id = (uint64_t{1} << 40) + next_cell_id_++;
     cell.in_port = kCardPort;
-    cell.out_port = grant.out_port;
-    cell.tclass = grant.tclass;
+    cell.out_port = scheduled_word.grant[sub].valid ? scheduled_word.grant[sub].out_port : grant.out_port;
+    cell.tclass = scheduled_word.grant[sub].valid ? scheduled_word.grant[sub].tclass : grant.tclass;
     cell.null = !data;
     cell.engine = sub;
+    cell.epoch = epoch;
     dispatched.push_back(cell);
   }
   int slot_cells = 0;
@@ -859,7 +939,7 @@ void Bench::check_records(long slot, const tb::IngressWord& word) {
   }
 
   // snapshot after this slot's departures and before its own records
-  if (spec_.dram.write_error == 0.0 && spec_.dram.read_error == 0.0) {
+  if (!checker_.errors_expected()) {
     const int out_port = word.seq >> 2;
     const int tclass = word.seq & 3;
     int announced = 0;
@@ -883,7 +963,7 @@ void Bench::scheduler_slot(long slot) {
   std::vector<uint64_t> words(kPorts);
 
   for (int p = 0; p < kPorts; ++p) {
-    const tb::LinkWord sent{tx_valid_[p], tx_word_[p], 0};
+    const tb::LinkWord sent{tx_valid_[p], tx_word_[p], tx_epoch_[p]};
     const long traffic_slot = traffic_start_ < 0 ? -1 : slot - traffic_start_;
     tb::LinkWord delivered = grant_links_[p].transfer(sent, traffic_slot);
 
@@ -894,7 +974,9 @@ void Bench::scheduler_slot(long slot) {
     std::vector<tb::Cell> dispatched;
     if (p == kCardPort) {
       grant_valid_next_ = delivered.valid;
-      grant_word_next_ = delivered.valid ? delivered.word : 0;
+      grant_word_next_ = delivered.valid ? fault_grant(delivered.word) : 0;
+      grant_scheduled_next_ = delivered.valid ? delivered.word : 0;
+      grant_epoch_next_ = delivered.epoch;
       ingress = {ing_valid_, ing_word_, 0};
       dispatched = std::move(card_dispatched_);
       card_dispatched_.clear();
@@ -909,7 +991,7 @@ void Bench::scheduler_slot(long slot) {
         cell.tclass = destination.tclass;
         cards_[p - 1].accept(cell);
       }
-      const tb::GrantDelivery delivery{delivered.valid, delivered.word, 0};
+      const tb::GrantDelivery delivery{delivered.valid, delivered.word, delivered.epoch};
       ingress = {true, cards_[p - 1].step(delivery, egress_[p].report(), dispatched), 0};
     }
     std::vector<tb::Cell> arrived = data_lines_[p].transfer(std::move(dispatched));
@@ -921,7 +1003,7 @@ void Bench::scheduler_slot(long slot) {
 
   // crossbar and egress
   std::vector<std::string> errors;
-  crossbar_.switch_cells(slot, 0, xbar_, arriving, egress_, errors);
+  crossbar_.switch_cells(slot, epoch_, xbar_, arriving, egress_, errors);
   for (const std::string& text : errors) fail("xbar", text);
   for (int o = 0; o < kPorts; ++o) {
     bool held = false;
@@ -944,6 +1026,7 @@ void Bench::scheduler_slot(long slot) {
   for (int p = 0; p < kPorts; ++p) {
     tx_valid_[p] = scheduler_->tx_valid(p);
     tx_word_[p] = tx_valid_[p] ? scheduler_->tx_word(p) : 0;
+    tx_epoch_[p] = epoch_;
   }
   for (int e = 0; e < kGrants; ++e)
     for (int o = 0; o < kPorts; ++o) {
@@ -964,6 +1047,59 @@ void Bench::scheduler_slot(long slot) {
     for (int p = 0; p < kPorts; ++p) all &= scheduler_->link_state(p) == kLinkUp;
     links_up_ = all;
   }
+}
+
+// Grant words to the card changed on the link with a good CRC. A phantom
+// moves each grant to a class without packets, of the same output so that
+// the crossbar configuration still holds. An unlocked word gains grants to
+// VOQs of the case while the card is not locked, and no cell may answer.
+uint64_t Bench::fault_grant(uint64_t word) {
+  if (phantom_rate_ == 0.0 && unlocked_rate_ == 0.0) return word;
+  if (!tb::crc_ok(word)) return word;
+  tb::GrantWord fields = tb::decode_grant(word);
+  if (fields.marker) return word;
+  std::uniform_real_distribution<double> unit(0.0, 1.0);
+
+  if (unlocked_rate_ > 0.0 && card_enabled_ && !lock_.locked && unit(fault_rng_) < unlocked_rate_) {
+    const int first = spec_.output_first;
+    const int last = std::min(spec_.output_last < 0 ? kSchedulerPorts - 1 : spec_.output_last, kSchedulerPorts - 1);
+    for (int g = 0; g < kGrants; ++g) {
+      int tclass = 0;
+      for (int c = 0; c < kClasses; ++c)
+        if (spec_.class_mix[c] > 0.0) tclass = c;
+      fields.grant[g].valid = true;
+      fields.grant[g].out_port = first + static_cast<int>(fault_rng_() % (last - first + 1));
+      fields.grant[g].tclass = tclass;
+    }
+    ++unlocked_injected_;
+    return tb::encode(fields);
+  }
+
+  if (phantom_rate_ > 0.0 && lock_.locked && unit(fault_rng_) < phantom_rate_) {
+    bool changed = false;
+    for (int g = 0; g < kGrants; ++g) {
+      if (!fields.grant[g].valid) continue;
+      for (int c = 0; c < kClasses; ++c)
+        if (spec_.class_mix[c] == 0.0) fields.grant[g].tclass = c;
+      changed = true;
+    }
+    if (!changed) return word;
+    ++phantom_injected_;
+    return tb::encode(fields);
+  }
+  return word;
+}
+
+// Slots in which every VOQ holds a page while the free pages are down to
+// the reserve, as the reference model sees them
+void Bench::count_full_slot() {
+#ifdef LPS_ITM_MODEL
+  if (model_logging_ || candidates_.empty() || !generating_) return;
+  const itm::CardModel& model = *candidates_[0].model;
+  for (int v = 0; v < kVoqs; ++v)
+    if (model.voq(v).pages < 1) return;
+  if (model.free_pages() <= model.settings().adm_reserve + 2) ++stats_.full_slots;
+#endif
 }
 
 // A case that stops moving while work is left fails.
@@ -1041,7 +1177,7 @@ long Bench::open_packets() const {
     bool dropped = false;
 #ifdef LPS_ITM_MODEL
     if (!model_logging_ && !candidates_.empty()) {
-      const itm::Verdict verdict = candidates_[0].model->verdict(static_cast<int>(packet.id));
+      const itm::Verdict verdict = candidates_[0].model->verdict(model_id(packet.id));
       dropped = verdict != itm::VERDICT_ADMIT && verdict != itm::VERDICT_PENDING;
     }
 #endif
@@ -1053,6 +1189,14 @@ long Bench::open_packets() const {
 // =============================================================================
 // Card reference model
 // =============================================================================
+
+#ifdef LPS_ITM_MODEL
+// Packet ids of the reference model count from its core reset.
+int Bench::model_id(uint64_t packet_id) const {
+  const auto found = model_ids_.find(packet_id);
+  return found == model_ids_.end() ? -1 : found->second;
+}
+#endif
 
 bool Bench::model_on() const {
 #ifdef LPS_ITM_MODEL
@@ -1073,7 +1217,7 @@ itm::Settings Bench::model_settings() const {
   }
   settings.card_port = kCardPort;
   settings.write_cells = kWriteCells;
-  settings.grant_delay = spec_.grant_delay;
+  settings.grant_delay = grant_delay_;
   settings.dram_base = spec_.dram_base;
   settings.dram_pages = pages_;
   for (const RegisterWrite& write : spec_.writes) {
@@ -1112,18 +1256,25 @@ void Bench::model_candidates(long first_slot, long last_slot) {
     fail("apb", "CTRL write spans slots " + std::to_string(first_slot) + " to " + std::to_string(last_slot));
     first_slot = last_slot - kCandidates + 1;
   }
+  // Packets in the free list walk need its last cycle, which the testbench
+  // cannot see, so runs either side of the model's own are tried as well.
+  const int spread = spec_.early_packets > 0 ? kReadySpread : 0;
   try {
-    for (long slot = first_slot; slot <= last_slot; ++slot) {
-      Candidate candidate{slot, std::make_unique<itm::CardModel>(model_settings())};
-      candidate.model->enable(static_cast<uint64_t>(slot));
-      for (const ModelCall& call : model_log_) call(*candidate.model);
-      candidates_.push_back(std::move(candidate));
-    }
+    for (long slot = first_slot; slot <= last_slot; ++slot)
+      for (int offset = -spread; offset <= spread; ++offset) {
+        Candidate candidate{slot, std::make_unique<itm::CardModel>(model_settings())};
+        candidate.model->enable(static_cast<uint64_t>(slot));
+        if (spread)
+          candidate.model->set_ready_cycle(static_cast<uint64_t>(
+              static_cast<long>(candidate.model->ready_cycle()) + offset));
+        for (const ModelCall& call : model_log_) call(*candidate.model);
+        candidates_.push_back(std::move(candidate));
+      }
   } catch (const std::exception& error) {
     fail("model", std::string("card model cannot be built: ") + error.what());
     candidates_.clear();
   }
-  select_at_ = last_slot + spec_.grant_delay + kSelectSlack;
+  select_at_ = last_slot + grant_delay_ + kSelectSlack + (spread ? 4 * grant_delay_ : 0);
 }
 
 void Bench::model_select(long slot) {
@@ -1139,6 +1290,8 @@ void Bench::model_select(long slot) {
   model_log_.clear();
   model_log_.shrink_to_fit();
   figure("card model enable slot", std::to_string(model_enable_slot_));
+  if (spec_.early_packets > 0)
+    figure("card model ready cycle", std::to_string(candidates_[0].model->ready_cycle()));
 }
 
 void Bench::model_report() {
@@ -1203,13 +1356,29 @@ void Bench::check_voq_window() {
                           " after the drain do not add up to DRAM_PAGES " + std::to_string(pages_));
 }
 
+// The scheduler's image of the card after the drain, against the cells
+// announced and not departed, with no grant left in flight
+void Bench::check_image() {
+  if (card_link_state_ != kLinkUp) return;
+  long wrong = 0;
+  for (int v = 0; v < kVoqs && v / kClasses < kSchedulerPorts; ++v) {
+    const int image = scheduler_->image(kCardPort, v / kClasses, v % kClasses);
+    const int inflight = scheduler_->inflight(kCardPort, v / kClasses, v % kClasses);
+    if ((image != std::min(occupancy_[v], 511) || inflight != 0) && ++wrong <= 5)
+      fail("image", "VOQ " + std::to_string(v) + " image " + std::to_string(image) + " with " +
+                        std::to_string(inflight) + " grants in flight after the drain, announced cells left " +
+                        std::to_string(occupancy_[v]));
+  }
+}
+
 // IRQ_STATUS after the drain holds the events of the run, and irq follows
 // it under IRQ_ENABLE until the bits are cleared.
 void Bench::check_irq() {
-  const bool write_errors = dram_.write_errors() > write_errors_base_;
-  const bool read_errors = dram_.read_errors() > read_errors_base_;
-  const uint32_t expected =
-      (write_errors ? 1u : 0u) | (stats_.discarded || read_errors ? 2u : 0u) | (stats_.lock_losses ? 4u : 0u);
+  const bool write_errors = dram_.write_errors() > irq_base_.write_errors;
+  const bool read_errors = dram_.read_errors() > irq_base_.read_errors;
+  const uint32_t expected = (write_errors ? 1u : 0u) |
+                            (stats_.discarded > irq_base_.discarded || read_errors ? 2u : 0u) |
+                            (stats_.lock_losses > irq_base_.lock_losses ? 4u : 0u);
   const uint32_t status = reg_read(kIrqStatus) & kIrqBits;
   if (status != expected)
     fail("irq", "IRQ_STATUS " + hex(status) + " after the drain, events give " + hex(expected));
@@ -1230,6 +1399,9 @@ void Bench::finish() {
   // counters, read after the drain
   std::array<uint32_t, kCounters> counters{};
   for (int k = 0; k < kCounters; ++k) counters[k] = reg_read(kCounterBase + 4u * k);
+  std::array<std::array<uint32_t, 4>, kClasses> class_counters{};
+  for (int c = 0; c < kClasses; ++c)
+    for (int k = 0; k < 4; ++k) class_counters[c][k] = reg_read(kClassCounterBase + 16u * c + 4u * k);
 
 #ifdef LPS_ITM_MODEL
   if (model_on() && !candidates_.empty()) {
@@ -1242,12 +1414,19 @@ void Bench::finish() {
     }
     model_report();
     figure("card model checks", std::to_string(candidates_[0].model->checks()));
-    for (int k = 0; k < kCounters; ++k) {
+    for (int k = 0; k < std::min(kCounters, static_cast<int>(itm::CNT_COUNT)); ++k) {
       const uint32_t expected = candidates_[0].model->counter(static_cast<itm::Counter>(k));
       if (expected != counters[k])
         figure(std::string(kCounterNames[k]) + " in the model", std::to_string(expected) + ", read " +
                                                                     std::to_string(counters[k]));
     }
+    for (int c = 0; c < kClasses; ++c)
+      for (int k = 0; k < 4; ++k) {
+        const uint32_t expected = candidates_[0].model->class_counter(c, static_cast<itm::ClassCounter>(k));
+        if (expected != class_counters[c][k])
+          figure("CNT_C" + std::to_string(c) + "_" + kClassCounterNames[k] + " in the model",
+                 std::to_string(expected) + ", read " + std::to_string(class_counters[c][k]));
+      }
   }
 #endif
 
@@ -1276,14 +1455,20 @@ void Bench::finish() {
   const std::vector<Packet> missing = checker_.undelivered();
   long dropped = 0;
   const long drops = static_cast<long>(counters[kDropMeta]) + counters[kDropNotReady] + counters[kDropAdmission];
+  std::array<long, kClasses> missing_packets{};
+  std::array<uint32_t, kClasses> missing_bytes{};
   for (const Packet& packet : missing) {
     bool admitted = true;
 #ifdef LPS_ITM_MODEL
     if (model_on() && !candidates_.empty()) {
-      const itm::Verdict verdict = candidates_[0].model->verdict(static_cast<int>(packet.id));
+      const itm::Verdict verdict = candidates_[0].model->verdict(model_id(packet.id));
       admitted = verdict == itm::VERDICT_ADMIT || verdict == itm::VERDICT_PENDING;
     }
 #endif
+    if (!admitted || !model_on()) {
+      ++missing_packets[packet.tclass];
+      missing_bytes[packet.tclass] += static_cast<uint32_t>(packet.length & 0x3FFF);
+    }
     if (admitted && !checker_.errors_expected() && !spec_.stranded) {
       if (++dropped <= 5)
         fail("packets", "packet " + std::to_string(packet.id) + " to VOQ " + std::to_string(packet.voq()) + " of " +
@@ -1308,6 +1493,10 @@ void Bench::finish() {
   if (static_cast<long>(counters[kNullLate]) != late_nulls)
     fail("counters", "CNT_NULL_LATE " + std::to_string(counters[kNullLate]) + ", late null cells seen " +
                          std::to_string(late_nulls));
+  const long write_errors = dram_.write_errors() - write_errors_base_;
+  if (drained() && spec_.dram.read_error == 0.0 && write_errors != stats_.discarded)
+    fail("cells", std::to_string(write_errors) + " writes failed, " + std::to_string(stats_.discarded) +
+                      " cells discarded as null cells");
   if (static_cast<long>(counters[kNullReadErr]) != stats_.discarded)
     fail("counters", "CNT_NULL_READ_ERR " + std::to_string(counters[kNullReadErr]) + ", cells discarded " +
                          std::to_string(stats_.discarded));
@@ -1317,6 +1506,38 @@ void Bench::finish() {
   if (static_cast<long>(counters[kDeparted]) != checker_.data_cells())
     fail("counters", "CNT_CELL_DEPARTED " + std::to_string(counters[kDeparted]) + ", cells seen " +
                          std::to_string(checker_.data_cells()));
+  const long written = dram_.writes_good() - writes_good_base_;
+  if (static_cast<long>(counters[kWritten]) != written)
+    fail("counters", "CNT_CELL_WRITTEN " + std::to_string(counters[kWritten]) + ", good write responses " +
+                         std::to_string(written));
+
+  // class counters against the start beats taken and the packets not delivered
+  uint32_t accepted_sum = 0;
+  uint32_t dropped_sum = 0;
+  for (int c = 0; c < kClasses; ++c) {
+    const std::array<uint32_t, 4>& count = class_counters[c];
+    const std::string name = "CNT_C" + std::to_string(c) + "_";
+    accepted_sum += count[0];
+    dropped_sum += count[2];
+    if (count[0] + count[2] != static_cast<uint32_t>(class_taken_[c].packets))
+      fail("counters", name + "PKT_ACCEPTED " + std::to_string(count[0]) + " plus " + name + "PKT_DROPPED " +
+                           std::to_string(count[2]) + ", packets of the class taken " +
+                           std::to_string(class_taken_[c].packets));
+    if (count[1] + count[3] != class_taken_[c].bytes)
+      fail("counters", name + "BYTE_ACCEPTED " + std::to_string(count[1]) + " plus " + name + "BYTE_DROPPED " +
+                           std::to_string(count[3]) + ", length fields of the class taken " +
+                           std::to_string(class_taken_[c].bytes));
+    if (!checker_.errors_expected() && !spec_.stranded &&
+        (count[2] != static_cast<uint32_t>(missing_packets[c]) || count[3] != missing_bytes[c]))
+      fail("counters", name + "PKT_DROPPED " + std::to_string(count[2]) + " and " + name + "BYTE_DROPPED " +
+                           std::to_string(count[3]) + ", packets of the class dropped and not delivered " +
+                           std::to_string(missing_packets[c]) + " of " + std::to_string(missing_bytes[c]) +
+                           " bytes");
+  }
+  if (accepted_sum != counters[kAccepted] || dropped_sum != static_cast<uint32_t>(drops))
+    fail("counters", "class counters give " + std::to_string(accepted_sum) + " accepted and " +
+                         std::to_string(dropped_sum) + " dropped, CNT_PKT_ACCEPTED " +
+                         std::to_string(counters[kAccepted]) + " and drop counters " + std::to_string(drops));
 
   // measurements
   const long cells = checker_.data_cells();
@@ -1360,8 +1581,24 @@ void Bench::finish() {
   figure("DRAM read latency", "at most " + std::to_string(dram_.read_latency_max()) + " cycles");
   figure("DRAM errors injected", std::to_string(dram_.write_errors()) + " write, " +
                                      std::to_string(dram_.read_errors()) + " read");
+  if (spec_.dram.rewrite_error > 0.0)
+    figure("writes failed over a good cell", std::to_string(dram_.rewrites_failed()) + ", " +
+                                                 std::to_string(dram_.rewrites_other_voq()) + " of another VOQ");
+  figure("AXI writes and reads open", "at most " + std::to_string(dram_.writes_open_max()) + " and " +
+                                          std::to_string(dram_.reads_open_max()));
+  if (!spec_.faults.empty())
+    figure("card link faults made", std::to_string(grant_links_[kCardPort].faults_applied()) + " grant, " +
+                                        std::to_string(ingress_links_[kCardPort].faults_applied()) + " ingress");
+  if (phantom_rate_ > 0.0) figure("phantom grants made", std::to_string(phantom_injected_));
+  if (unlocked_rate_ > 0.0) figure("grants to the unlocked card", std::to_string(unlocked_injected_));
+  if (stats_.full_slots) figure("slots with every VOQ holding a page", std::to_string(stats_.full_slots) +
+                                                                        " at a full buffer");
   for (int k = 0; k < kCounters; ++k)
     if (counters[k]) figure(kCounterNames[k], std::to_string(counters[k]));
+  for (int c = 0; c < kClasses; ++c)
+    for (int k = 0; k < 4; ++k)
+      if (class_counters[c][k])
+        figure("CNT_C" + std::to_string(c) + "_" + kClassCounterNames[k], std::to_string(class_counters[c][k]));
 
   if (stats_.record_late) fail("link", std::to_string(stats_.record_late) + " records later than the latency table");
   for (const TargetSpec& spec : spec_.targets) {
@@ -1383,6 +1620,22 @@ void Bench::finish() {
     else if (name == "relinkmax") target(name, static_cast<double>(card_relinks_), false, spec.value);
     else if (name == "rtterr") target(name, static_cast<double>(rtt_errors), true, spec.value);
     else if (name == "downs") target(name, static_cast<double>(card_link_downs_), true, spec.value);
+    else if (name == "latemin") target(name, static_cast<double>(late), true, spec.value);
+    else if (name == "phantommin") target(name, static_cast<double>(stats_.phantom), true, spec.value);
+    else if (name == "readerrmin") target(name, static_cast<double>(stats_.discarded), true, spec.value);
+    else if (name == "writesopen") target(name, static_cast<double>(dram_.writes_open_max()), true, spec.value);
+    else if (name == "readsopen") target(name, static_cast<double>(dram_.reads_open_max()), true, spec.value);
+    else if (name == "rewrites") target(name, static_cast<double>(dram_.rewrites_failed()), true, spec.value);
+    else if (name == "rewritesother")
+      target(name, static_cast<double>(dram_.rewrites_other_voq()), true, spec.value);
+    else if (name == "otherdrops")
+      target(name, static_cast<double>(counters[kDropMeta]) + counters[kDropNotReady], false, spec.value);
+    else if (name == "notready") target(name, static_cast<double>(counters[kDropNotReady]), true, spec.value);
+    else if (name == "admdrops") target(name, static_cast<double>(counters[kDropAdmission]), true, spec.value);
+    else if (name.size() == 6 && name.compare(0, 5, "drops") == 0)
+      target(name, static_cast<double>(class_counters[name[5] - '0'][2]), true, spec.value);
+    else if (name == "unlocked") target(name, static_cast<double>(unlocked_injected_), true, spec.value);
+    else if (name == "fullslots") target(name, static_cast<double>(stats_.full_slots), true, spec.value);
   }
 }
 
@@ -1429,26 +1682,33 @@ bool Bench::run() {
     }
     if (fault.kind == "loss") faults.losses.push_back({fault.at, fault.at + fault.length - 1});
     if (fault.kind == "slip") slip_at_ = fault.at;
+    if (fault.kind == "phantom") phantom_rate_ = fault.rate;
+    if (fault.kind == "unlocked") unlocked_rate_ = fault.rate;
   }
   stats_.r_busy_start = dram_.r_busy_cycles();
   stats_.cycle_start = cycle_;
   generating_ = !stop_ && links_up_;
-  const long apb_reset_slot = spec_.apb_reset_at >= 0 ? traffic_start_ + spec_.apb_reset_at : traffic_end_;
-  const long core_reset_slot = spec_.core_reset_at >= 0 ? traffic_start_ + spec_.core_reset_at : traffic_end_;
+  // resets of one domain at their traffic slots, in slot order
+  std::vector<std::pair<long, int>> resets;
+  if (spec_.apb_reset_at >= 0) resets.push_back({traffic_start_ + spec_.apb_reset_at, 0});
+  if (spec_.core_reset_at >= 0) resets.push_back({traffic_start_ + spec_.core_reset_at, 1});
+  if (spec_.scheduler_reset_at >= 0) resets.push_back({traffic_start_ + spec_.scheduler_reset_at, 2});
+  std::sort(resets.begin(), resets.end());
+  resets.push_back({traffic_end_, -1});
   size_t next_write = 0;
-  for (const long until : {std::min(apb_reset_slot, core_reset_slot), std::max(apb_reset_slot, core_reset_slot),
-                           traffic_end_}) {
+  for (const auto& [until, domain] : resets) {
     while (generating_ && !stop_ && grid_slot_ < until) {
       for (; next_write < spec_.traffic_writes.size() &&
              grid_slot_ >= traffic_start_ + spec_.traffic_writes[next_write].first;
            ++next_write)
-        reg_write(spec_.traffic_writes[next_write].second.address, spec_.traffic_writes[next_write].second.data);
+        traffic_write(spec_.traffic_writes[next_write].second);
       if (!spec_.watches.empty()) watch_read();
       else run_slots(1);
     }
-    if (stop_ || until == traffic_end_) continue;
-    if (until == apb_reset_slot) reset_apb();
-    if (until == core_reset_slot) reset_core();
+    if (stop_ || domain < 0) continue;
+    if (domain == 0) reset_apb();
+    if (domain == 1) reset_core();
+    if (domain == 2) reset_scheduler();
   }
   for (tb::Link& link : grant_links_) link.faults() = tb::LinkFaults{};
   for (tb::Link& link : ingress_links_) link.faults() = tb::LinkFaults{};
@@ -1460,7 +1720,13 @@ bool Bench::run() {
   }
   if (!stop_ && generating_ && !drained())
     figure("drain", "incomplete after " + std::to_string(spec_.drain) + " slots");
-  run_slots(std::max(8, spec_.grant_delay + 8));
+  run_slots(std::max(8, grant_delay_ + 8));
+
+  // one snapshot rotation after the drain, so that the image is exact
+  if (!stop_ && generating_ && drained() && !spec_.stranded && !checker_.errors_expected()) {
+    run_slots(kSnapshotRotation + spec_.rtt);
+    check_image();
+  }
 
   finish();
   const bool pass = failed_.empty();

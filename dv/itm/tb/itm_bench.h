@@ -56,10 +56,13 @@ class Bench {
   void reset_both();
   void reset_apb();
   void reset_core();
+  void reset_scheduler();
+  void traffic_write(const RegisterWrite& write);
   void wait_ready();
   tb::ApbResult transfer(bool write, uint32_t address, uint32_t data);
   uint32_t reg_read(uint32_t address, bool to_model = true);
   void reg_write(uint32_t address, uint32_t data);
+  tb::ApbResult model_write(uint32_t address, uint32_t data);
   void configure();
 
   // ---------------------------------------------------------------------------
@@ -86,6 +89,8 @@ class Bench {
   void read_drops();
   long open_packets() const;
   void watch_read();
+  uint64_t fault_grant(uint64_t word);
+  void count_full_slot();
 
   // ---------------------------------------------------------------------------
   // Card reference model
@@ -107,6 +112,9 @@ class Bench {
   bool model_logging_ = true;
   long select_at_ = -1;
   long model_enable_slot_ = -1;
+  std::map<uint64_t, int> model_ids_;      // source packet id to model packet id
+  int model_packets_ = 0;
+  int model_id(uint64_t packet_id) const;
 #endif
   bool model_on() const;
 
@@ -117,6 +125,7 @@ class Bench {
   void finish();
   void check_irq();
   void check_voq_window();
+  void check_image();
   void target(const std::string& name, double value, bool minimum, double limit);
   void figure(const std::string& label, const std::string& value);
 
@@ -172,6 +181,8 @@ class Bench {
     bool valid;
     uint64_t word;
     bool accepted;
+    uint64_t scheduled;           // the word as the scheduler sent it
+    unsigned epoch;
   };
   struct Lock {
     bool locked = false;
@@ -185,6 +196,10 @@ class Bench {
   std::deque<GrantIn> grants_in_;          // words driven to the card, by card slot
   bool grant_valid_next_ = false;
   uint64_t grant_word_next_ = 0;
+  uint64_t grant_scheduled_next_ = 0;
+  unsigned grant_epoch_next_ = 0;
+  int grant_delay_ = 24;
+  long early_until_ = 0;                   // packets offered before STATUS.ready
   bool card_enabled_ = false;
   long enable_first_cycle_ = -1;
   long enable_last_cycle_ = -1;
@@ -200,11 +215,25 @@ class Bench {
   long packets_lost_ = 0;
   long write_errors_base_ = 0;
   long read_errors_base_ = 0;
+  long writes_good_base_ = 0;
+  struct ClassTally {
+    long packets = 0;
+    uint32_t bytes = 0;           // length fields, wrapping as the counters
+  };
+  std::array<ClassTally, kClasses> class_taken_{};
+  struct IrqBase {
+    long write_errors = 0;
+    long read_errors = 0;
+    long discarded = 0;
+    long lock_losses = 0;
+  } irq_base_;
   std::array<int, kVoqs> occupancy_{};     // announced, not departed or discarded
   std::array<int, kVoqs> expect_seq_{};
 
   // scheduler side, card on port 0
   std::unique_ptr<lps::Model> scheduler_;
+  lps::ModelConfig scheduler_cfg_;
+  unsigned epoch_ = 0;                     // scheduler core resets
   tb::CaseSpec background_spec_;
   tb::TrafficGenerator background_;
   std::vector<tb::Link> grant_links_;
@@ -215,6 +244,7 @@ class Bench {
   tb::Crossbar crossbar_;
   std::array<bool, kPorts> tx_valid_{};
   std::array<uint64_t, kPorts> tx_word_{};
+  std::array<unsigned, kPorts> tx_epoch_{};
   tb::XbarConfig xbar_;
   uint64_t next_cell_id_ = 0;
   bool links_up_ = false;
@@ -226,6 +256,11 @@ class Bench {
   long card_link_downs_ = 0;
   long card_relinks_ = 0;
   long rtt_errors_base_ = 0;
+  double phantom_rate_ = 0.0;              // grants moved to a class without packets
+  double unlocked_rate_ = 0.0;             // grants added to words for an unlocked card
+  std::mt19937_64 fault_rng_;
+  long phantom_injected_ = 0;
+  long unlocked_injected_ = 0;
 
   // measurement
   struct Stats {
@@ -253,6 +288,7 @@ class Bench {
     long progress = 0;
     long progress_seen = 0;
     long progress_slot = 0;
+    long full_slots = 0;          // every VOQ holds a page and the buffer is full
   } stats_;
 
   // verdict

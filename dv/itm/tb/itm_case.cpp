@@ -19,6 +19,12 @@ const std::map<std::string, uint32_t> kRegisters = {
     {"ADM_CLASS0", 0x050},   {"ADM_CLASS1", 0x054},    {"ADM_CLASS2", 0x058},
     {"ADM_CLASS3", 0x05C}};
 
+// registers written during traffic
+const std::map<std::string, uint32_t> kTrafficWritable = {
+    {"FLUSH_TIMEOUT", 0x010}, {"BUCKET", 0x014},     {"ADM_RESERVE", 0x024}, {"LOCK_LOSS", 0x028},
+    {"IRQ_STATUS", 0x02C},    {"IRQ_ENABLE", 0x030}, {"VOQ_SEL", 0x034},     {"ADM_CLASS0", 0x050},
+    {"ADM_CLASS1", 0x054},    {"ADM_CLASS2", 0x058}, {"ADM_CLASS3", 0x05C}};
+
 // registers the reference model checks when read
 const std::map<std::string, uint32_t> kReadable = {
     {"STATUS", 0x008},
@@ -41,14 +47,33 @@ const std::map<std::string, uint32_t> kReadable = {
     {"CNT_LOCK_LOST", 0x13C},
     {"CNT_DRAM_WRITE_ERR", 0x140},
     {"CNT_DRAM_READ_ERR", 0x144},
+    {"CNT_CELL_WRITTEN", 0x148},
+    {"CNT_C0_PKT_ACCEPTED", 0x180},
+    {"CNT_C0_BYTE_ACCEPTED", 0x184},
+    {"CNT_C0_PKT_DROPPED", 0x188},
+    {"CNT_C0_BYTE_DROPPED", 0x18C},
+    {"CNT_C1_PKT_ACCEPTED", 0x190},
+    {"CNT_C1_BYTE_ACCEPTED", 0x194},
+    {"CNT_C1_PKT_DROPPED", 0x198},
+    {"CNT_C1_BYTE_DROPPED", 0x19C},
+    {"CNT_C2_PKT_ACCEPTED", 0x1A0},
+    {"CNT_C2_BYTE_ACCEPTED", 0x1A4},
+    {"CNT_C2_PKT_DROPPED", 0x1A8},
+    {"CNT_C2_BYTE_DROPPED", 0x1AC},
+    {"CNT_C3_PKT_ACCEPTED", 0x1B0},
+    {"CNT_C3_BYTE_ACCEPTED", 0x1B4},
+    {"CNT_C3_PKT_DROPPED", 0x1B8},
+    {"CNT_C3_BYTE_DROPPED", 0x1BC},
     {"VOQ_OCC", 0x038},
     {"VOQ_CELLS", 0x03C},
     {"VOQ_PAGES", 0x040}};
 
-const std::set<std::string> kTargets = {"use",     "held",   "cellrate", "late",   "phantom",
-                                        "readerr", "record", "departs",  "double", "drops",
-                                        "packets", "nulls",  "lockloss", "relink",
-                                        "relinkmax", "rtterr", "downs"};
+const std::set<std::string> kTargets = {
+    "use",        "held",       "cellrate", "late",          "phantom",    "readerr",  "record",
+    "departs",    "double",     "drops",    "packets",       "nulls",      "lockloss", "relink",
+    "relinkmax",  "rtterr",     "downs",    "latemin",       "phantommin", "readerrmin",
+    "writesopen", "readsopen",  "rewrites", "rewritesother", "otherdrops", "notready", "admdrops",
+    "drops0",     "drops1",     "drops2",   "drops3",        "unlocked",   "fullslots"};
 
 const std::map<std::string, Channel> kChannels = {
     {"aw", kAw}, {"w", kW}, {"b", kB}, {"ar", kAr}, {"r", kR}};
@@ -162,6 +187,9 @@ CaseSpec load_case(const std::string& path) {
         if (!fault.grant) line.fail("slip applies to the grant direction");
       } else if (fault.kind == "corrupt" || fault.kind == "drop" || fault.kind == "duplicate") {
         fault.rate = line.probability();
+      } else if (fault.kind == "phantom" || fault.kind == "unlocked") {
+        if (!fault.grant) line.fail(fault.kind + " applies to the grant direction");
+        fault.rate = line.probability();
       } else if (fault.kind == "stale") {
         fault.rate = line.probability();
         fault.length = line.integer();
@@ -246,7 +274,8 @@ CaseSpec load_case(const std::string& path) {
         const std::string kind = line.word();
         if (kind == "write") spec.dram.write_error = line.probability();
         else if (kind == "read") spec.dram.read_error = line.probability();
-        else line.fail("error is write or read");
+        else if (kind == "rewrite") spec.dram.rewrite_error = line.probability();
+        else line.fail("error is write, read or rewrite");
       } else {
         line.fail("unknown dram setting " + what);
       }
@@ -266,9 +295,10 @@ CaseSpec load_case(const std::string& path) {
     } else if (key == "write") {
       const long slot = line.integer();
       const std::string name = line.word();
-      if (name != "BUCKET") line.fail("only BUCKET is written during traffic");
+      const auto entry = kTrafficWritable.find(name);
+      if (entry == kTrafficWritable.end()) line.fail("register " + name + " is not written during traffic");
       if (!spec.traffic_writes.empty() && slot < spec.traffic_writes.back().first) line.fail("writes out of slot order");
-      spec.traffic_writes.push_back({slot, {kRegisters.at(name), static_cast<uint32_t>(line.integer())}});
+      spec.traffic_writes.push_back({slot, {entry->second, static_cast<uint32_t>(line.integer())}});
     } else if (key == "refuse") {
       const std::string name = line.word();
       const auto entry = kRegisters.find(name);
@@ -285,8 +315,22 @@ CaseSpec load_case(const std::string& path) {
       spec.refused.push_back(write);
     } else if (key == "reset") {
       const std::string domain = line.word();
-      if (domain != "apb" && domain != "core") line.fail("reset is apb or core");
-      (domain == "apb" ? spec.apb_reset_at : spec.core_reset_at) = line.integer();
+      if (domain == "apb") {
+        spec.apb_reset_at = line.integer();
+      } else if (domain == "core") {
+        spec.core_reset_at = line.integer();
+        if (line.more()) {
+          spec.core_reset_delay = static_cast<int>(line.integer());
+          if (spec.core_reset_delay < 4 || spec.core_reset_delay > 48) line.fail("grant delay outside 4 to 48");
+        }
+      } else if (domain == "scheduler") {
+        spec.scheduler_reset_at = line.integer();
+      } else {
+        line.fail("reset is apb, core or scheduler");
+      }
+    } else if (key == "early") {
+      spec.early_packets = line.integer();
+      if (spec.early_packets < 1) line.fail("early packets below 1");
     } else if (key == "pclk") {
       const double mhz = line.real();
       if (mhz < 10.0 || mhz > 1000.0) line.fail("pclk outside 10 to 1,000 MHz");
@@ -339,9 +383,16 @@ CaseSpec load_case(const std::string& path) {
   if (spec.build.empty()) throw std::runtime_error(path + ": no build");
   if (spec.build != LPS_ITM_BUILD_NAME)
     throw std::runtime_error(path + ": case of build " + spec.build + ", testbench of " + LPS_ITM_BUILD_NAME);
-  const int rtt = spec.grant_link + 1 + spec.grant_delay + spec.ingress_link;
-  if (rtt > spec.rtt)
-    throw std::runtime_error(path + ": card RTT " + std::to_string(rtt) + " above R = " + std::to_string(spec.rtt));
+  for (const int delay : {spec.grant_delay, spec.core_reset_delay}) {
+    const int rtt = spec.grant_link + 1 + delay + spec.ingress_link;
+    if (rtt > spec.rtt)
+      throw std::runtime_error(path + ": card RTT " + std::to_string(rtt) + " above R = " + std::to_string(spec.rtt));
+  }
+  bool idle_class = false;
+  for (const double weight : spec.class_mix) idle_class |= weight == 0.0;
+  for (const FaultSpec& fault : spec.faults)
+    if (fault.kind == "phantom" && !idle_class)
+      throw std::runtime_error(path + ": phantom grants need a class that the packets never use");
   return spec;
 }
 

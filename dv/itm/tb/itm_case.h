@@ -60,6 +60,7 @@ struct DramSpec {
   int read_tail_extra = 0;        // cycles added to a late read
   double write_error = 0.0;
   double read_error = 0.0;
+  double rewrite_error = 0.0;     // writes over a good cell of the run that fail
   std::array<double, 5> stall{};  // aw, w, b, ar, r: probability of a dead cycle
 };
 
@@ -73,7 +74,8 @@ struct TargetSpec {
 // Faults on the card's control link, as the scheduler testbench applies them
 struct FaultSpec {
   bool grant = true;              // grant direction, else ingress
-  std::string kind;               // corrupt, drop, duplicate, stale, loss or slip
+  std::string kind;               // corrupt, drop, duplicate, stale, loss, slip,
+                                  // phantom or unlocked
   double rate = 0.0;
   long at = 0;                    // traffic slot of a loss run or of the slip
   long length = 0;                // loss run length or stale age
@@ -124,11 +126,14 @@ struct CaseSpec {
   uint64_t dram_base = 0x0012340000ull;
   std::vector<RegisterWrite> writes;
   std::vector<RegisterWrite> refused;  // written after CTRL.enable, pslverr expected
-  std::vector<std::pair<long, RegisterWrite>> traffic_writes;  // BUCKET at a traffic slot
+  std::vector<std::pair<long, RegisterWrite>> traffic_writes;  // at a traffic slot
 
   uint64_t pclk_half = 5000;      // ps, 100 MHz
   long apb_reset_at = -1;         // traffic slot of an APB reset alone
   long core_reset_at = -1;        // traffic slot of a core reset alone
+  int core_reset_delay = 0;       // GRANT_DELAY after the core reset, 0 to keep it
+  long scheduler_reset_at = -1;   // traffic slot of a scheduler core reset
+  long early_packets = 0;         // packets offered from CTRL.enable on, before STATUS.ready
   long slots = 2000;
   long drain = 2000;
   long warmup = 200;
