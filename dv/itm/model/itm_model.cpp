@@ -315,7 +315,7 @@ struct CardModel::Impl {
     CloseKind kind = CLOSE_FULL;
     long index = 0;                             // cell number of the VOQ from 0
     uint64_t earliest = 0;                      // earliest close cycle
-    uint64_t open_cycle = 0;
+    uint64_t open_cycle = 0;                    // earliest packing of its first byte
     uint64_t end_cycle = 0;                     // end beat of its last packet
   };
 
@@ -324,7 +324,8 @@ struct CardModel::Impl {
     bool stale = false;                         // open past the flush bound, reported
     int fill = 0;
     Cell cell{};
-    uint64_t open_cycle = 0;
+    uint64_t open_cycle = 0;                    // first byte packed, earliest
+    uint64_t open_latest = 0;                   // and latest cycle
     uint64_t end_cycle = 0;
     long opened = 0;                            // cells opened since reset
     int next_seq = 0;
@@ -367,6 +368,8 @@ struct CardModel::Impl {
 
   // inputs
   uint64_t enable_slot = kNever;
+  uint64_t ctrl_first = kNever;                 // CTRL write that set enable
+  uint64_t ctrl_last = kNever;
   uint64_t ready = kNever;
   bool ready_given = false;
   std::map<uint64_t, GrantIn> grant_in;
@@ -529,10 +532,30 @@ struct CardModel::Impl {
     return withhold_first != kNever && slot >= withhold_first && slot <= withhold_last;
   }
 
+  // Cycles in which the free list walk can start. CTRL.enable is set in a
+  // cycle of its write, at most one slot before phase 0 of the enable slot.
+  std::pair<uint64_t, uint64_t> walk_start() const {
+    if (enable_slot == kNever) return {kNever, kNever};
+    uint64_t latest = enable_slot * kPhases;
+    uint64_t earliest = latest > kPhases ? latest - kPhases : 0;
+    if (ctrl_first != kNever && ctrl_first <= latest && ctrl_last >= earliest) {
+      earliest = std::max(earliest, ctrl_first);
+      latest = std::min(latest, ctrl_last);
+    }
+    return {earliest, latest};
+  }
+
   uint64_t ready_at() const {
     if (ready_given) return ready;
     if (enable_slot == kNever) return kNever;
-    return enable_slot * kPhases + s.dram_pages + 8;
+    return walk_start().second + s.dram_pages + 8;
+  }
+
+  // Earliest end of the walk, one page per cycle
+  uint64_t ready_earliest() const {
+    if (ready_given) return ready > kCountSlack ? ready - kCountSlack : 0;
+    if (enable_slot == kNever) return kNever;
+    return walk_start().first + s.dram_pages - 1;
   }
 
   // ---------------------------------------------------------------------------
@@ -639,7 +662,7 @@ struct CardModel::Impl {
   }
 
   // A cell closed by the sweep was seen open for the timeout in effect at
-  // some visit between its opening and its write.
+  // some visit between the earliest packing of its first byte and its write.
   bool sweep_possible(uint64_t open_cycle, uint64_t write_cycle) const {
     uint64_t opened = slot_of(open_cycle);
     for (uint64_t slot = slot_of(write_cycle); slot >= opened; --slot) {
@@ -1191,7 +1214,7 @@ struct CardModel::Impl {
         switch (record.verdict) {
           case VERDICT_ADMIT:
             bump_at(CNT_PKT_ACCEPTED, start, decided);
-            claim_delta[voq].push_back({start, decided, ceil_div(packet.length, kSegDataMax)});
+            claim_delta[voq].push_back({start, decided + kCountSlack, ceil_div(packet.length, kSegDataMax)});
             break;
           case VERDICT_DROP_META: bump_at(CNT_DROP_META, start, decided); break;
           case VERDICT_DROP_NOT_READY: bump_at(CNT_DROP_NOT_READY, start, decided); break;
@@ -1260,13 +1283,33 @@ struct CardModel::Impl {
     return false;
   }
 
-  void open_cell(int voq, uint64_t earliest, uint64_t latest) {
+  // The age of a cell runs from the slot of its first byte. Beats are not
+  // observed one by one, so a cell that opens part way into a packet lies
+  // between the fastest delivery from the start beat and the slowest one
+  // that still meets the end beat. Its segment header can be packed with the
+  // last byte of the cell before it.
+  static std::pair<uint64_t, uint64_t> first_byte_window(const Packet& packet, int position) {
+    if (position == 0) return {packet.start_cycle, packet.start_cycle};
+    uint64_t beats = std::max<uint64_t>(1, (packet.bytes.size() + 63) / 64);
+    uint64_t beat = static_cast<uint64_t>(position) / 64;
+    uint64_t before = static_cast<uint64_t>(position - 1) / 64;
+    uint64_t earliest = packet.start_cycle + before;
+    uint64_t after = beats - 1 - std::min(beat, beats - 1);
+    uint64_t latest = packet.end_cycle >= after ? packet.end_cycle - after : packet.end_cycle;
+    return {earliest, std::max(earliest, latest)};
+  }
+
+  void open_cell(int voq, const Packet& packet, int position) {
     PackVoq& state = pack_voq[voq];
+    std::pair<uint64_t, uint64_t> first_byte = first_byte_window(packet, position);
+    uint64_t earliest = packet.start_cycle;
+    uint64_t latest = packet.end_cycle;
     state.open = true;
     state.stale = false;
     state.fill = 0;
     state.cell.fill(0);
-    state.open_cycle = earliest;
+    state.open_cycle = first_byte.first;
+    state.open_latest = first_byte.second;
     if (state.opened % kPageCells == 0) {
       ++pages_taken;
       take_events.push_back({earliest, latest});
@@ -1306,7 +1349,7 @@ struct CardModel::Impl {
     int position = 0;
     bool first = true;
     for (;;) {
-      if (!state.open) open_cell(voq, packet.start_cycle, packet.end_cycle);
+      if (!state.open) open_cell(voq, packet, position);
       int room = kPayloadBytes - state.fill - kSegHeader;
       int length = std::min(stored - position, room);
       bool last = position + length == stored;
@@ -1460,8 +1503,11 @@ struct CardModel::Impl {
   }
 
   // Fewest tokens held at the end of every slot. Closes take their token at
-  // their write and rates change at the last slot of their write, so a
-  // close in flight can leave the real bucket one lower than this count.
+  // their write, so a close in flight can leave the real bucket one lower
+  // than this count. A BUCKET write does not restart the token interval, and
+  // the next token comes at most the new rate of slots after the switch. The
+  // count therefore takes no token from the first slot of the write to the
+  // new rate after its last, and the lower depth over the write.
   std::vector<int> tokens_low() const {
     uint64_t last = slot_of(next_cycle) + 1;
     std::vector<int> taken(last + 1, 0);
@@ -1470,16 +1516,29 @@ struct CardModel::Impl {
     std::vector<int> held(last + 1, 0);
     int tokens = 0;
     int timer = 0;
-    size_t setting = 0;
+    int rate = bucket[0].rate;
+    int depth = bucket[0].depth;
+    uint64_t hold = kNever;                     // slot of the next token after a write
+    size_t started = 1;
+    size_t ended = 1;
     for (uint64_t slot = 0; slot <= last; ++slot) {
-      while (setting + 1 < bucket.size() && bucket[setting + 1].last <= slot) {
-        ++setting;
-        tokens = std::min(tokens, bucket[setting].depth);
-        timer = 0;
+      while (started < bucket.size() && bucket[started].first <= slot) {
+        depth = std::min(depth, bucket[started].depth);
+        tokens = std::min(tokens, depth);
+        rate = bucket[started].rate;
+        hold = bucket[started].last + static_cast<uint64_t>(rate);
+        ++started;
       }
-      if (++timer >= bucket[setting].rate) {
+      while (ended < started && bucket[ended].last <= slot) depth = bucket[ended++].depth;
+      if (hold != kNever) {
+        if (slot == hold) {
+          hold = kNever;
+          timer = 0;
+          tokens = std::min(tokens + 1, depth);
+        }
+      } else if (++timer >= rate) {
         timer = 0;
-        tokens = std::min(tokens + 1, bucket[setting].depth);
+        tokens = std::min(tokens + 1, depth);
       }
       tokens -= taken[slot];
       held[slot] = tokens;
@@ -1578,7 +1637,8 @@ struct CardModel::Impl {
     return blocked;
   }
 
-  // A cell open past its flush timeout is queued within 32 slots and then
+  // A cell open past its flush timeout, counted from the latest slot its
+  // first byte can have been packed in, is queued within 32 slots and then
   // waits for a token. Every token that comes in while it waits goes to an
   // early close of another VOQ, which shows as a write, so the wait is held
   // to two token intervals more than the writes issued since it was queued,
@@ -1591,7 +1651,7 @@ struct CardModel::Impl {
       PackVoq& state = pack_voq[voq];
       if (!state.open || state.stale || !state.writes.empty()) continue;
       uint64_t timeout = values_in(0x010, state.open_cycle, next_cycle).back();
-      uint64_t queued = slot_of(state.open_cycle) + timeout + 32;
+      uint64_t queued = slot_of(state.open_latest) + timeout + 32;
       if (now <= queued + kFlushSlack) continue;
       long others = writes.end() - std::lower_bound(writes.begin(), writes.end(), queued * kPhases,
                                                     [](const WriteRec& rec, uint64_t at) { return rec.cycle < at; });
@@ -1599,7 +1659,7 @@ struct CardModel::Impl {
       if (now <= bound || now <= bound + blocked_slots(queued, now)) continue;
       state.stale = true;
       fail(next_cycle, "cell " + std::to_string(state.opened - 1) + " of VOQ " + std::to_string(voq) +
-                           " still open " + std::to_string(now - slot_of(state.open_cycle)) +
+                           " still open " + std::to_string(now - slot_of(state.open_latest)) +
                            " slots after it opened, FLUSH_TIMEOUT " + std::to_string(timeout) + ", " +
                            std::to_string(others) + " writes since it was queued");
     }
@@ -1807,8 +1867,9 @@ struct CardModel::Impl {
   }
 
   // IRQ_STATUS bit per sample cycle of the access. The bit of an event is
-  // taken as set within kCountSlack cycles either side of the model's event
-  // cycle, and a clear takes effect in one cycle of its window.
+  // set within kCountSlack cycles after the model's event cycle, and a clear
+  // takes effect in one cycle of its window. A clear in the cycle that sets
+  // the bit leaves it set.
   void irq_prediction(uint64_t read_first, uint64_t read_last, ReadPrediction& out) const {
     std::vector<FieldRange> fields;
     for (int bit = 0; bit < 3; ++bit) {
@@ -1820,7 +1881,7 @@ struct CardModel::Impl {
       bool must_set = false;
       bool may_clear = true;
       for (uint64_t event : irq_cycles[bit]) {
-        uint64_t early = event > kCountSlack ? event - kCountSlack : 0;
+        uint64_t early = event;
         uint64_t late = event + kCountSlack;
         if (early > read_last) break;
 
@@ -1849,18 +1910,24 @@ struct CardModel::Impl {
     out.alternatives.push_back(fields);
   }
 
+  // STATUS follows its events within kCountSlack cycles, so a read sees the
+  // state of some cycle from kCountSlack before its first sample cycle to its
+  // last.
   void status_prediction(uint64_t read_first, uint64_t read_last, ReadPrediction& out) const {
     uint64_t first = read_first > kCountSlack ? read_first - kCountSlack : 0;
-    uint64_t last = read_last + kCountSlack;
-    uint64_t enable_cycle = enable_slot == kNever ? kNever : enable_slot * kPhases;
-    uint64_t ready_cycle = ready_at();
+    uint64_t last = read_last;
+    std::pair<uint64_t, uint64_t> walk = walk_start();
+    uint64_t ready_low = ready_earliest();
+    uint64_t ready_high = ready_at();
 
-    // locked and withholding in the slots of the access
+    // locked and withholding in the slots of the access, the withhold taken
+    // as shown from the receipt of the error that starts it
     uint32_t flag_low[2] = {1, 1};
     uint32_t flag_high[2] = {0, 0};
-    for (uint64_t slot = slot_of(first); slot <= slot_of(last); ++slot) {
+    for (uint64_t slot = slot_of(first); slot <= slot_of(last) + 1; ++slot) {
       uint8_t flags = slot < link_flags.size() ? link_flags[slot] : (link_flags.empty() ? 0 : link_flags.back());
       for (int bit = 0; bit < 2; ++bit) {
+        if (bit == 0 && slot > slot_of(last)) continue;
         flag_low[bit] = std::min<uint32_t>(flag_low[bit], (flags >> bit) & 1);
         flag_high[bit] = std::max<uint32_t>(flag_high[bit], (flags >> bit) & 1);
       }
@@ -1873,7 +1940,7 @@ struct CardModel::Impl {
     long free_high = s.dram_pages;
     for (const Event& event : take_events) {
       if (event.earliest <= last) --free_low;
-      if (event.latest + kCountSlack < first) --free_high;
+      if (event.latest < first) --free_high;
     }
     for (uint64_t slot : page_returns) {
       if ((slot + 1) * kPhases < first) ++free_low;
@@ -1882,11 +1949,11 @@ struct CardModel::Impl {
     free_low = std::max(free_low, 0L);
     free_high = std::max(free_high, free_low);
 
-    if (enable_cycle == kNever || first < enable_cycle)
+    if (walk.second == kNever || first < walk.second)
       out.alternatives.push_back({locked_field, withhold_field});
-    if (enable_cycle != kNever && last >= enable_cycle && first < ready_cycle)
+    if (walk.first != kNever && last >= walk.first && first < ready_high)
       out.alternatives.push_back({{1, 1u, 1, 1}, locked_field, withhold_field});
-    if (ready_cycle != kNever && last >= ready_cycle)
+    if (ready_low != kNever && last >= ready_low)
       out.alternatives.push_back({{0, 1u, 1, 1}, locked_field, withhold_field,
                                   {16, 0x7FFFu, static_cast<uint32_t>(free_low), static_cast<uint32_t>(free_high)}});
   }
@@ -1962,10 +2029,10 @@ struct CardModel::Impl {
     return lanes;
   }
 
-  enum WriteOutcome : int { WRITE_TAKEN, WRITE_REFUSED, WRITE_UNKNOWN };
+  enum WriteOutcome : int { WRITE_TAKEN, WRITE_REFUSED };
 
   // Outcome of a write merged onto the value base, with the reason of a
-  // refusal. Writes to read-only registers are not judged.
+  // refusal. A read-only register or counter takes a write and ignores it.
   WriteOutcome write_outcome(uint64_t first, uint32_t address, uint32_t data, uint32_t strobe, uint32_t base,
                              uint32_t& merged, std::string& why) const {
     uint32_t lanes = lanes_of(strobe);
@@ -1980,7 +2047,7 @@ struct CardModel::Impl {
       why = "unmapped address";
       return WRITE_REFUSED;
     }
-    if (!start_value.count(address)) return WRITE_UNKNOWN;
+    if (!start_value.count(address)) return WRITE_TAKEN;
     merged = ((base & ~lanes) | (data & lanes)) & field_mask(address);
     bool fixed = address == 0x00C || address == 0x018 || address == 0x01C || address == 0x020;
     if (fixed && enabled_now) {
@@ -2070,6 +2137,10 @@ struct CardModel::Impl {
     if (address == 0x02C) {
       irq_clears.push_back({first, last, data & lanes_of(strobe) & 7u});
       return;
+    }
+    if (address == 0x004 && (strobe & 1) && (data & 1) && ctrl_first == kNever) {
+      ctrl_first = first;
+      ctrl_last = last;
     }
     if (outcome != WRITE_TAKEN || !start_value.count(address)) return;
     record_write(first, last, address, merged);

@@ -255,9 +255,11 @@ class CardModel {
 
   // First slot whose phase 0 sees CTRL.enable set. Its grant word is the
   // first one received and the first ingress word leaves in the next slot.
-  // The free list walk starts in its phase 0, and the default ready_cycle()
-  // is one cycle per DRAM page plus 8 later. Packets that start within 64
-  // cycles of either end of the walk cannot be predicted exactly, so a
+  // The free list walk starts in the cycle in which CTRL.enable is set,
+  // taken to lie in the CTRL write given to observe_write() and within the
+  // slot before this phase 0. The default ready_cycle() is one cycle per
+  // DRAM page plus 8 after the latest such cycle. Packets that start within
+  // 64 cycles of either end of the walk cannot be predicted exactly, so a
   // testbench either keeps them out or sets the ready cycle it observed.
   void enable(uint64_t slot);
   uint64_t ready_cycle() const;

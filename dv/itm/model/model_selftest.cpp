@@ -474,6 +474,7 @@ void test_lock_and_status() {
   bench.grant_at(20, grant_word(0x10, false));
   bench.grant_at(21, grant_word(0x11, false));
   for (uint64_t slot = 22; slot < 300; ++slot) bench.grant_at(slot, grant_word(0x30, false));
+  bench.grant_at(100, grant_word(0x50, true));
 
   check(!bench.out(10).ing_valid && bench.out(11).ing_valid, "first ingress word in slot 11");
 
@@ -503,7 +504,11 @@ void test_lock_and_status() {
   check(!bench.model.locked() && bench.model.withholding(), "withholding after lock loss");
   check(bench.model.irq_status() == IRQ_LOCK_LOST, "lock lost interrupt");
   check(bench.out(21).ing_valid && !bench.out(22).ing_valid, "last word before the withhold");
+  bench.run_to(101 * 8 + 1);
+  check(!bench.model.locked() && bench.model.withholding(), "marker word refused in the withhold");
   check(!bench.out(277).ing_valid && bench.out(278).ing_valid, "words again after 256 slots");
+  check(bench.model.counter(CNT_GRANT_SEQ) == 3 && bench.model.counter(CNT_LOCK_LOST) == 1,
+        "no lock from the marker in the withhold");
   SlotOutput after = bench.out(279);
   lps::IngressWord word = lps::IngressWord::unpack(after.ing_word);
   check(word.status == 0, "status bits of words refused in the withhold");
@@ -924,6 +929,67 @@ void test_register_map() {
   check(model.errors().size() == 8, "other reads as predicted");
 }
 
+// The free list walk starts in the cycle of the CTRL write that sets the
+// enable, and read-only registers take writes without pslverr
+void test_walk_and_read_only() {
+  Settings settings = iq8_settings();
+  Bench bench(settings);
+  bench.model.enable(20);
+  CardModel& model = bench.model;
+  model.observe_write_start(150, 0x004, 1);
+  model.observe_write(150, 156, 0x004, 1);
+
+  // walk from cycle 152 to 156, 64 pages
+  check(model.ready_cycle() == 156 + 64 + 8, "ready cycle from the CTRL write");
+  check(!reads(model, 140, 0x008, 2) && reads(model, 143, 0x008, 2), "STATUS.building from the CTRL write");
+  check(!reads(model, 203, 0x008, 0x00400001) && reads(model, 205, 0x008, 0x00400001), "STATUS.ready after the walk");
+
+  model.observe_write(300, 310, 0x008, 0xFFFFFFFF);
+  model.observe_write(320, 330, 0x100, 5);
+  model.observe_write(340, 350, 0x038, 1);
+  model.observe_write_refused(360, 370, 0x1BC, 1);
+  bench.run_to(500);
+  check(has_error(model, "CNT_C3_BYTE_DROPPED refused with pslverr, expected to be taken"),
+        "read-only write refused reported");
+  check(model.errors().size() == 1, "read-only writes taken without a report");
+  check(reads(model, 400, 0x100, 0), "counter write ignored");
+  model.finish();
+}
+
+// LOCK_LOSS lowered below the run of sequence errors takes effect at the
+// next error, and a write error in the cycle of its clear leaves the bit set
+void test_lock_loss_run_and_irq_clear() {
+  Settings settings = iq8_settings();
+  settings.grant_delay = 4;
+  settings.lock_loss = 8;
+  Bench bench(settings);
+  bench.model.enable(10);
+  bench.grant_at(12, grant_word(0x40, true));
+  bench.grant_at(13, grant_word(0x41, false));
+  for (uint64_t slot = 14; slot < 17; ++slot) bench.grant_at(slot, grant_word(0x10, false));
+  bench.grant_at(18, grant_word(0x10, false));
+  for (uint64_t slot = 19; slot < 300; ++slot) bench.grant_at(slot, grant_word(0x10, false));
+  bench.model.observe_write_start(17 * 8 + 1, 0x028, 2);
+  bench.model.observe_write(17 * 8 + 1, 17 * 8 + 5, 0x028, 2);
+  check(bench.out(18).ing_valid && !bench.out(19).ing_valid, "lock lost at the error after the write");
+  bench.run_to(20 * 8);
+  check(bench.model.counter(CNT_LOCK_LOST) == 1 && bench.model.counter(CNT_GRANT_SEQ) == 4,
+        "fourth error drops lock with LOCK_LOSS 2");
+
+  std::vector<uint8_t> data = bytes_of(100, 71);
+  Cell cell = build_cell(0, 1, 2, 0, 104, {{0, 100, false, true, true, &data, 0, 100}});
+  bench.model.packet(make_packet(200, 1, 2, data));
+  bench.model.write(220, settings.dram_base, cell.data());
+  bench.model.write_response(230, true);
+  bench.model.observe_write(230, 230, 0x02C, 1);
+  bench.run_to(400);
+  ReadPrediction before = bench.model.predict_read(215, 229, 0x02C);
+  check(before.allows(4) && !before.allows(5), "IRQ_STATUS not set before its event");
+  check(reads(bench.model, 300, 0x02C, 5) && !reads(bench.model, 300, 0x02C, 4),
+        "IRQ_STATUS set by an event in the cycle of its clear");
+  bench.model.finish();
+}
+
 // =============================================================================
 // Register writes during traffic
 // =============================================================================
@@ -1141,6 +1207,56 @@ void test_flush_write() {
   check(flush_run(0, 0) == 1, "sweep close before the timeout reported");
   check(flush_run(45 * 8 - 3, 45 * 8 + 20) == 0, "sweep close after a FLUSH_TIMEOUT write");
   check(flush_run(49 * 8, 49 * 8 + 20) == 1, "FLUSH_TIMEOUT written after the close");
+}
+
+// A 600-byte packet whose input is held before its eighth beat. Cells 0 and
+// 1 fill and stay in DRAM, and cell 2 opens at byte 472 and is left open.
+bool held_tail_stuck(uint64_t slots) {
+  Settings settings = iq8_settings();
+  settings.flush_timeout = 5;
+  Bench bench(settings);
+  bench.model.enable(2);
+  std::vector<uint8_t> data = bytes_of(600, 64);
+  Packet packet = make_packet(200, 0, 0, data);
+  packet.end_cycle = 1009;
+  bench.model.packet(packet);
+  Cell cell0 = full_cell(0, 0, 0, data, 0, true, false);
+  Cell cell1 = full_cell(0, 0, 1, data, 236, false, false);
+  bench.model.write(220, settings.dram_base, cell0.data());
+  bench.model.write(1015, settings.dram_base + 256, cell1.data());
+  bench.run_to(slots * 8);
+  return has_error(bench.model, "cell 2 of VOQ 0 still open");
+}
+
+// The same packet without a hold, from phase 4 of slot 24, so that byte 472
+// is packed in slot 25. Cell 2 is written by the sweep in the given slot.
+bool tail_swept_early(uint64_t slot) {
+  Settings settings = iq8_settings();
+  settings.flush_timeout = 5;
+  Bench bench(settings);
+  bench.model.enable(2);
+  std::vector<uint8_t> data = bytes_of(600, 65);
+  bench.model.packet(make_packet(196, 0, 0, data));
+  Cell cell0 = full_cell(0, 0, 0, data, 0, true, false);
+  Cell cell1 = full_cell(0, 0, 1, data, 236, false, false);
+  Cell cell2 = build_cell(0, 0, 0, 2, 132, {{0, 0, false, true, false, &data, 472, 128}});
+  bench.model.write(215, settings.dram_base, cell0.data());
+  bench.model.write(216, settings.dram_base + 256, cell1.data());
+  bench.model.write(slot * 8 + 2, settings.dram_base + 512, cell2.data());
+  bench.run_to(400);
+  bench.model.finish();
+  return has_error(bench.model, "cell 2 of VOQ 0 closed early");
+}
+
+void test_continuation_age() {
+  // the age runs from slot 125, the latest for byte 472, and not from the
+  // start beat in slot 25
+  check(!held_tail_stuck(200), "held tail cell aged from its first byte");
+  check(!held_tail_stuck(125 + 5 + 32 + 2 * 4 + 64), "held tail cell open within its flush bound");
+  check(held_tail_stuck(125 + 5 + 32 + 2 * 4 + 66), "held tail cell open past its flush bound reported");
+
+  check(tail_swept_early(29), "tail cell swept 4 slots after its first byte reported");
+  check(!tail_swept_early(30), "tail cell swept 5 slots after its first byte");
 }
 
 // IRQ_STATUS clears and VOQ_SEL writes as seen by reads
@@ -1404,7 +1520,7 @@ class LoopCard {
     int position = 0;
     bool first = true;
     for (;;) {
-      if (!state.open) open(voq, slot_of(cycle));
+      if (!state.open) open(voq, slot_of(cycle + position / 64));
       int room = kPayloadBytes - state.fill - kSegHeader;
       int take = std::min(length - position, room);
       bool last = position + take == length;
@@ -1558,9 +1674,12 @@ int main() {
   test_class_counters();
   test_unlocked_words();
   test_register_map();
+  test_walk_and_read_only();
+  test_lock_loss_run_and_irq_clear();
   test_lock_loss_write();
   test_admission_write();
   test_flush_write();
+  test_continuation_age();
   test_irq_and_select_writes();
   test_closed_loop(iq8_settings(), "loop iq8", 1);
   test_closed_loop(cioq8_settings(), "loop cioq8", 2);
