@@ -405,8 +405,8 @@ admitted packet reserves at least one page. DRAM_PAGES must therefore be at
 least *V* + ADM_RESERVE + 3, or an idle card can hold every page as a tail
 page and drop every packet.
 
-The free list is built by a walk over every page when the card is enabled,
-one page per cycle, and packets are dropped as not ready until it is done
+The free list is built by a walk over every page, one page per cycle,
+starting in the core cycle in which CTRL.enable is set, and packets are dropped as not ready until it is done
 (STATUS.ready).
 
 6.2 Write and announce
