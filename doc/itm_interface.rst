@@ -406,8 +406,8 @@ least *V* + ADM_RESERVE + 3, or an idle card can hold every page as a tail
 page and drop every packet.
 
 The free list is built by a walk over every page, one page per cycle,
-starting in the core cycle in which CTRL.enable is set, and packets are dropped as not ready until it is done
-(STATUS.ready).
+starting in the core cycle after CTRL.enable is set, and packets are dropped
+as not ready until it is done (STATUS.ready).
 
 6.2 Write and announce
 ----------------------

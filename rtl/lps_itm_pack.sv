@@ -44,6 +44,7 @@ module lps_itm_pack
 
   localparam int unsigned ADDR_W = $clog2(V);
   localparam int unsigned POS_W = 9;
+  localparam int unsigned STAMP_W = SLOT_W + 1;
   localparam int unsigned QUEUE_DEPTH = 3;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [FILL_W-1:0] PAYLOAD_END = FILL_W'(PAYLOAD_BYTES);
@@ -57,13 +58,56 @@ module lps_itm_pack
   end
 
   // ===========================================================================
+  // Open stamps
+  // ===========================================================================
+
+  // A stamp carries one bit above the slot number, so that the age of a cell
+  // kept open for the longest timeout and then for its wait for tokens does
+  // not wrap. The bit turns in the first cycle of slot 0.
+  logic               slot_high;
+  logic               slot_top_q;
+  logic               slot_wrapped;
+  logic [STAMP_W-1:0] stamp;
+
+  assign slot_wrapped = slot_top_q && !slot[SLOT_W-1];
+  assign stamp        = {slot_high ^ slot_wrapped, slot};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_high  <= 1'b0;
+      slot_top_q <= 1'b0;
+    end else begin
+      slot_high  <= slot_high ^ slot_wrapped;
+      slot_top_q <= slot[SLOT_W-1];
+    end
+  end
+
+  // ===========================================================================
   // Per-VOQ state
   // ===========================================================================
 
+  // The state written by a beat or a sweep close is stored a cycle later, to
+  // keep the late take off the per-VOQ registers. Readers see the stored
+  // state with those writes laid over it, which is the state as written.
   logic [         V-1:0]                 voq_open;
   logic [         V-1:0][    FILL_W-1:0] voq_fill;
-  logic [         V-1:0][    SLOT_W-1:0] voq_opened;
+  logic [         V-1:0][   STAMP_W-1:0] voq_opened;
   logic [         V-1:0][CELL_SEQ_W-1:0] voq_seq;
+
+  logic [         V-1:0]                 stored_open;
+  logic [         V-1:0][    FILL_W-1:0] stored_fill;
+  logic [         V-1:0][   STAMP_W-1:0] stored_opened;
+  logic [         V-1:0][CELL_SEQ_W-1:0] stored_seq;
+
+  logic                                  write_q;
+  logic [    ADDR_W-1:0]                 write_voq;
+  logic                                  write_open;
+  logic [    FILL_W-1:0]                 write_fill;
+  logic [   STAMP_W-1:0]                 write_opened;
+  logic [CELL_SEQ_W-1:0]                 write_seq;
+  logic                                  sweep_q;
+  logic [    ADDR_W-1:0]                 sweep_voq;
+  logic [CELL_SEQ_W-1:0]                 sweep_seq;
 
   logic                                  sweep_close;
   logic [    ADDR_W-1:0]                 cand_voq;
@@ -71,26 +115,56 @@ module lps_itm_pack
   logic [    ADDR_W-1:0]                 state_voq;
   logic                                  state_open;
   logic [    FILL_W-1:0]                 state_fill;
-  logic [    SLOT_W-1:0]                 state_opened;
+  logic [   STAMP_W-1:0]                 state_opened;
   logic [CELL_SEQ_W-1:0]                 state_seq;
+
+  // A beat and a sweep close of one cycle never name the same VOQ.
+  always_comb begin
+    voq_open   = stored_open;
+    voq_fill   = stored_fill;
+    voq_opened = stored_opened;
+    voq_seq    = stored_seq;
+    if (write_q) begin
+      voq_open[write_voq]   = write_open;
+      voq_fill[write_voq]   = write_fill;
+      voq_opened[write_voq] = write_opened;
+      voq_seq[write_voq]    = write_seq;
+    end
+    if (sweep_q) begin
+      voq_open[sweep_voq] = 1'b0;
+      voq_seq[sweep_voq]  = sweep_seq;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      voq_open   <= '0;
-      voq_fill   <= '0;
-      voq_opened <= '0;
-      voq_seq    <= '0;
+      stored_open   <= '0;
+      stored_fill   <= '0;
+      stored_opened <= '0;
+      stored_seq    <= '0;
+      write_q       <= 1'b0;
+      write_voq     <= '0;
+      write_open    <= 1'b0;
+      write_fill    <= '0;
+      write_opened  <= '0;
+      write_seq     <= '0;
+      sweep_q       <= 1'b0;
+      sweep_voq     <= '0;
+      sweep_seq     <= '0;
     end else begin
-      if (state_write) begin
-        voq_open[state_voq]   <= state_open;
-        voq_fill[state_voq]   <= state_fill;
-        voq_opened[state_voq] <= state_opened;
-        voq_seq[state_voq]    <= state_seq;
-      end
-      if (sweep_close) begin
-        voq_open[cand_voq] <= 1'b0;
-        voq_seq[cand_voq]  <= voq_seq[cand_voq] + 1'b1;
-      end
+      stored_open   <= voq_open;
+      stored_fill   <= voq_fill;
+      stored_opened <= voq_opened;
+      stored_seq    <= voq_seq;
+      write_q       <= state_write;
+      write_voq     <= state_voq;
+      write_open    <= state_open;
+      write_fill    <= state_fill;
+      write_opened  <= state_opened;
+      write_seq     <= state_seq;
+      sweep_q       <= sweep_close;
+      sweep_voq     <= cand_voq;
+      sweep_seq     <= voq_seq[cand_voq] + 1'b1;
     end
   end
 
@@ -111,7 +185,7 @@ module lps_itm_pack
   logic [     FILL_W-1:0]             cur_seg_len;
   logic                               cur_seg_first;
   logic [ CELL_SEQ_W-1:0]             cur_seq;
-  logic [     SLOT_W-1:0]             cur_opened;
+  logic [    STAMP_W-1:0]             cur_opened;
 
   // register k holds the open cell of reg_voq[k] while reg_valid[k]
   logic [            1:0]             reg_valid;
@@ -183,7 +257,7 @@ module lps_itm_pack
   logic             [PKT_CELLS_W-1:0] cells;
   logic             [PKT_PAGES_W-1:0] pages;
   logic             [ CELL_SEQ_W-1:0] seq_in;
-  logic             [     SLOT_W-1:0] opened_in;
+  logic             [    STAMP_W-1:0] opened_in;
   logic             [PKT_CELLS_W-1:0] opens_in;
   logic             [     FILL_W-1:0] bytes;
   logic             [     FILL_W-1:0] fill_base;
@@ -192,7 +266,10 @@ module lps_itm_pack
   logic             [     FILL_W-1:0] lead_over;
   logic             [     FILL_W-1:0] seg_room;
   logic             [     FILL_W-1:0] seg_grow;
-  logic             [       FILL_W:0] reach;
+  logic             [     FILL_W-1:0] reach;
+  logic             [     FILL_W-1:0] spill_limit;
+  logic             [     FILL_W-1:0] tight_limit;
+  logic             [      POS_W-1:0] reach_pos;
   logic                               spill;
   logic             [     FILL_W-1:0] next_bytes;
   logic             [     FILL_W-1:0] first_fill;
@@ -208,7 +285,7 @@ module lps_itm_pack
   logic             [ CELL_SEQ_W-1:0] seq_step;
   logic             [PKT_CELLS_W-1:0] unopened;
   logic             [PKT_CELLS_W-1:0] unopened_spill;
-  logic             [     SLOT_W-1:0] opened_after;
+  logic             [    STAMP_W-1:0] opened_after;
   lps_itm_seg_hdr_t                   first_seg;
   lps_itm_seg_hdr_t                   next_seg;
 
@@ -236,7 +313,7 @@ module lps_itm_pack
       cells     = pack_beat.cells;
       pages     = pack_beat.pages;
       seq_in    = voq_seq[start_voq];
-      opened_in = start_open ? voq_opened[start_voq] : slot;
+      opened_in = start_open ? voq_opened[start_voq] : stamp;
       opens_in  = '0;
     end else begin
       voq       = cur_voq;
@@ -265,12 +342,18 @@ module lps_itm_pack
   assign bytes = FILL_W'(pack_beat.bytes);
   assign lead_full = lead - (PAYLOAD_END - SEG_HDR);
   assign lead_over = lead - PAYLOAD_END;
-  assign reach = {1'b0, fill_base} + {1'b0, lead};
-  assign spill = reach > {1'b0, PAYLOAD_END};
+  assign reach = fill_base + lead;
+  assign reach_pos = PAYLOAD_POS + POS_W'(lead) + POS_W'(fill_base);
+
+  // The spill and tight tests compare the fill read with limits taken off
+  // the beat's bytes, so that neither waits for the sum.
+  assign spill_limit = PAYLOAD_END - lead;
+  assign tight_limit = TIGHT_FILL - lead;
+  assign spill = fill_base > spill_limit;
 
   assign next_bytes = spill ? fill_base + lead_over : '0;
-  assign first_fill = spill ? PAYLOAD_END : reach[FILL_W-1:0];
-  assign fill_after = spill ? fill_base + lead_full : reach[FILL_W-1:0];
+  assign first_fill = spill ? PAYLOAD_END : reach;
+  assign fill_after = spill ? fill_base + lead_full : reach;
   assign first_seg_len = spill ? seg_room : seg_grow;
   assign opens_after = opens_in + PKT_CELLS_W'(new_cell) + PKT_CELLS_W'(spill);
 
@@ -291,13 +374,13 @@ module lps_itm_pack
       if (queue_busy[i] && queue_voq[i] == voq) close_pending = 1'b1;
     end
   end
-  assign tight = !spill && reach > {1'b0, TIGHT_FILL};
+  assign tight = !spill && fill_base > tight_limit;
   assign early         = pack_beat.eop && !spill && !tight && !voq_held[voq] && !close_pending &&
                          token_ready;
   assign end_close = pack_beat.eop && (tight || early);
   assign open_after = spill || !end_close;
   assign seq_after = spill || end_close ? seq_step : seq_in;
-  assign opened_after = new_cell || spill ? slot : opened_in;
+  assign opened_after = new_cell || spill ? stamp : opened_in;
 
   // segment headers
   always_comb begin
@@ -325,6 +408,7 @@ module lps_itm_pack
       .rst_n        (rst_n),
       .phase        (phase),
       .slot         (slot),
+      .stamp        (stamp),
       .flush_timeout(flush_timeout),
       .bucket_rate  (bucket_rate),
       .bucket_depth (bucket_depth),
@@ -384,7 +468,7 @@ module lps_itm_pack
     op_load_ram       = 1'b0;
     op_load_zero      = 1'b0;
     op_first_lo       = PAYLOAD_POS + POS_W'(data_at);
-    op_first_hi       = PAYLOAD_POS + POS_W'(first_fill);
+    op_first_hi       = spill ? PAYLOAD_POS + POS_W'(PAYLOAD_END) : reach_pos;
     op_next_rotate    = 6'(data_at) - 6'(PAYLOAD_BYTES - HDR_BYTES - SEG_HDR_BYTES);
     op_seg_valid      = spill || pack_beat.eop;
     op_next_seg_valid = spill && pack_beat.eop;
@@ -588,6 +672,9 @@ module lps_itm_pack
   a_registers_differ :
   assert property (reg_valid == 2'b11 |-> reg_voq[0] != reg_voq[1]);
 
+  a_lead_in_beat :
+  assert property (take |-> lead <= SEG_HDR + BEAT_FILL);
+
   a_fill_in_payload :
   assert property (take |-> data_at <= PAYLOAD_END && fill_after <= PAYLOAD_END);
 
@@ -612,6 +699,9 @@ module lps_itm_pack
 
   a_sweep_beside_beat :
   assert property (sweep_close && take |-> !sop && !op_close && cand_held[target] == 1'b0);
+
+  a_writes_apart :
+  assert property (write_q && sweep_q |-> write_voq != sweep_voq);
 
   a_sweep_not_in_packet :
   assert property (sweep_close |-> !(pkt_active && cur_voq == cand_voq));

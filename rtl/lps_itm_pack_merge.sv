@@ -126,28 +126,28 @@ module lps_itm_pack_merge
     end
   end
 
+  // The operation is loaded in every cycle and used only while op_live, so
+  // that the late take of the packer drives no enable here.
   always_ff @(posedge clk) begin
-    if (op_valid) begin
-      op.write          <= op_write;
-      op.cell_reg       <= op_reg;
-      op.load_ram       <= op_load_ram;
-      op.load_zero      <= op_load_zero;
-      op.data           <= op_data;
-      op.first_lo       <= op_first_lo;
-      op.first_hi       <= op_first_hi;
-      op.spill          <= op_spill;
-      op.next_bytes     <= op_next_bytes;
-      op.next_rotate    <= op_next_rotate;
-      op.seg_valid      <= op_seg_valid;
-      op.seg_pos        <= op_seg_pos;
-      op.seg_hdr        <= op_seg_hdr;
-      op.next_seg_valid <= op_next_seg_valid;
-      op.next_seg_hdr   <= op_next_seg_hdr;
-      op.close          <= op_close;
-      op.close_voq      <= op_close_voq;
-      op.close_seq      <= op_close_seq;
-      op.close_used     <= op_close_used;
-    end
+    op.write          <= op_write;
+    op.cell_reg       <= op_reg;
+    op.load_ram       <= op_load_ram;
+    op.load_zero      <= op_load_zero;
+    op.data           <= op_data;
+    op.first_lo       <= op_first_lo;
+    op.first_hi       <= op_first_hi;
+    op.spill          <= op_spill;
+    op.next_bytes     <= op_next_bytes;
+    op.next_rotate    <= op_next_rotate;
+    op.seg_valid      <= op_seg_valid;
+    op.seg_pos        <= op_seg_pos;
+    op.seg_hdr        <= op_seg_hdr;
+    op.next_seg_valid <= op_next_seg_valid;
+    op.next_seg_hdr   <= op_next_seg_hdr;
+    op.close          <= op_close;
+    op.close_voq      <= op_close_voq;
+    op.close_seq      <= op_close_seq;
+    op.close_used     <= op_close_used;
   end
 
   // ===========================================================================

@@ -7,21 +7,23 @@ module lps_itm_pack_sweep
   import lps_pkg::PHASE_W;
   import lps_itm_pkg::*;
 #(
-    parameter  int unsigned V      = 256,
-    localparam int unsigned ADDR_W = $clog2(V)
+    parameter  int unsigned V       = 256,
+    parameter  int unsigned STAMP_W = SLOT_W + 1,
+    localparam int unsigned ADDR_W  = $clog2(V)
 ) (
     input logic                 clk,
     input logic                 rst_n,
     input logic [  PHASE_W-1:0] phase,
     input logic [   SLOT_W-1:0] slot,
+    input logic [  STAMP_W-1:0] stamp,
     input logic [TIMEOUT_W-1:0] flush_timeout,
     input logic [          7:0] bucket_rate,
     input logic [          7:0] bucket_depth,
 
-    input logic [     V-1:0]             voq_open,
-    input logic [     V-1:0][SLOT_W-1:0] voq_opened,
-    input logic                          state_write,
-    input logic [ADDR_W-1:0]             state_voq,
+    input logic [     V-1:0]              voq_open,
+    input logic [     V-1:0][STAMP_W-1:0] voq_opened,
+    input logic                           state_write,
+    input logic [ADDR_W-1:0]              state_voq,
 
     output logic              cand_valid,
     output logic [ADDR_W-1:0] cand_voq,
@@ -42,13 +44,20 @@ module lps_itm_pack_sweep
   logic [7:0] tokens;
   logic [7:0] rate_count;
   logic       token_add;
-  logic [8:0] token_sum;
+  logic [8:0] token_kept;
+  logic [8:0] token_spent;
+  logic [7:0] tokens_kept;
+  logic [7:0] tokens_spent;
 
-  assign token_add   = phase == PH_LAST && rate_count + 8'd1 >= bucket_rate;
+  assign token_add = phase == PH_LAST && rate_count + 8'd1 >= bucket_rate;
   assign token_ready = tokens != '0;
 
-  // The bucket is held to its depth, also when BUCKET.depth is lowered.
-  assign token_sum   = {1'b0, tokens} - 9'(token_take) + 9'(token_add);
+  // The bucket is held to its depth, also when BUCKET.depth is lowered. Both
+  // outcomes are formed ahead and the late take only selects.
+  assign token_kept = {1'b0, tokens} + 9'(token_add);
+  assign token_spent = token_kept - 9'd1;
+  assign tokens_kept = token_kept > {1'b0, bucket_depth} ? bucket_depth : token_kept[7:0];
+  assign tokens_spent = token_spent > {1'b0, bucket_depth} ? bucket_depth : token_spent[7:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -57,7 +66,7 @@ module lps_itm_pack_sweep
     end else begin
       if (phase == PH_LAST) rate_count <= token_add ? '0 : rate_count + 8'd1;
 
-      tokens <= token_sum > {1'b0, bucket_depth} ? bucket_depth : token_sum[7:0];
+      tokens <= token_take ? tokens_spent : tokens_kept;
     end
   end
 
@@ -68,26 +77,27 @@ module lps_itm_pack_sweep
   // The visited entry is registered first and its age checked a cycle later.
   // A cell that closes in between is caught again when it is served.
 
-  logic [ADDR_W-1:0] visit_voq;
-  logic              visit_open;
-  logic [SLOT_W-1:0] visit_opened;
-  logic [SLOT_W-1:0] visit_slot;
-  logic [     V-1:0] queued;
-  logic              expired;
+  logic [ ADDR_W-1:0] visit_voq;
+  logic               visit_open;
+  logic [STAMP_W-1:0] visit_opened;
+  logic [STAMP_W-1:0] visit_stamp;
+  logic [      V-1:0] queued;
+  logic               expired;
 
-  assign expired = visit_open && visit_slot - visit_opened >= flush_timeout && !queued[visit_voq];
+  assign expired = visit_open && visit_stamp - visit_opened >= STAMP_W'(flush_timeout) &&
+                   !queued[visit_voq];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visit_voq    <= '0;
       visit_open   <= 1'b0;
       visit_opened <= '0;
-      visit_slot   <= '0;
+      visit_stamp  <= '0;
     end else begin
       visit_voq    <= ADDR_W'({slot, phase});
       visit_open   <= voq_open[ADDR_W'({slot, phase})];
       visit_opened <= voq_opened[ADDR_W'({slot, phase})];
-      visit_slot   <= slot;
+      visit_stamp  <= stamp;
     end
   end
 
@@ -128,7 +138,7 @@ module lps_itm_pack_sweep
 
   // The head is read, checked and offered in three steps. An offer is dropped
   // when the head moved or its entry was written while it was checked.
-  assign live_now = voq_open[head_voq] && slot - voq_opened[head_voq] >= flush_timeout;
+  assign live_now = voq_open[head_voq] && stamp - voq_opened[head_voq] >= STAMP_W'(flush_timeout);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
