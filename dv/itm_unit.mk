@@ -72,6 +72,7 @@ ITM_QM_SEQUENCES ?= build-sizes-amber \
                     wdesc-backpressure-heron \
                     alpha-sweep-plover \
                     admission-burst-tern \
+                    tail-pages-falcon \
                     reset-midflight-wren
 
 # The qm bench runs in both 8-output configurations, because ITM-CIOQ2

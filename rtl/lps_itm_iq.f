@@ -13,6 +13,9 @@ rtl/lps_itm_pack.sv
 rtl/lps_itm_qm_link.sv
 rtl/lps_itm_qm_pages.sv
 rtl/lps_itm_qm_records.sv
+rtl/lps_itm_qm_claims.sv
+rtl/lps_itm_qm_counts.sv
+rtl/lps_itm_qm_pointers.sv
 rtl/lps_itm_qm.sv
 rtl/lps_itm_dram_write.sv
 rtl/lps_itm_dram_read.sv

@@ -59,13 +59,10 @@ module lps_itm_qm
   localparam int unsigned CLOSE_DEPTH = CFG.wbuf_cells;
   localparam int unsigned CLOSE_W = $clog2(CLOSE_DEPTH);
   localparam int unsigned SHARE_W = PAGES_W + ALPHA_MAX;  // F x 2^a
-  localparam int unsigned DELTA_W = PKT_CELLS_W + 2;  // signed change of C_v in one cycle
   localparam int unsigned SLACK_W = SHARE_W + 2;
   localparam int unsigned CAP_W = CELLS_W + 2;
   localparam int unsigned FREE_W = PAGES_W + 2;
   localparam int unsigned REL_W = $clog2(G + 1);
-  localparam int unsigned STEP_W = 3;  // signed step of a held or page count
-  localparam logic [CELL_IDX_W-1:0] LAST_INDEX = CELL_IDX_W'(PAGE_CELLS - 1);
 
   typedef logic [PKT_CELLS_W-1:0] pkt_cells_t;
   typedef logic [PKT_PAGES_W-1:0] pkt_pages_t;
@@ -82,68 +79,41 @@ module lps_itm_qm
   // VOQ indices
   // ===========================================================================
 
-  logic         [  IDX_W-1:0]                 req_idx;
-  logic         [  IDX_W-1:0]                 adm_idx;
-  logic         [  IDX_W-1:0]                 open_idx;
-  logic         [  IDX_W-1:0]                 floc_idx;
-  logic         [  IDX_W-1:0]                 head_idx;
-  logic         [  IDX_W-1:0]                 window_idx;
-
-  // ===========================================================================
-  // Per-VOQ state
-  // ===========================================================================
-
-  logic         [      V-1:0][   CELLS_W-1:0] cells;
-  logic         [      V-1:0][   CELLS_W-1:0] held;
-  logic         [      V-1:0][   PAGES_W-1:0] pages;
-  logic         [      V-1:0][CELL_IDX_W-1:0] cursor;
-  lps_itm_loc_t [      V-1:0]                 tail;
-  lps_itm_loc_t [      V-1:0]                 fetch;
-  logic         [      V-1:0]                 fetch_wait;
-
-  logic         [      V-1:0][   CELLS_W-1:0] cells_next;
-  logic         [      V-1:0][   CELLS_W-1:0] cells_step;
-  logic         [      V-1:0][   CELLS_W-1:0] held_next;
-  logic         [      V-1:0][   PAGES_W-1:0] pages_next;
-  logic         [      V-1:0][CELL_IDX_W-1:0] cursor_next;
-  lps_itm_loc_t [      V-1:0]                 tail_next;
-  lps_itm_loc_t [      V-1:0]                 fetch_next;
-  logic         [      V-1:0]                 fetch_wait_next;
-  logic         [      V-1:0][   DELTA_W-1:0] cells_delta;
-  logic         [      V-1:0][    STEP_W-1:0] held_step;
-  logic         [      V-1:0][    STEP_W-1:0] pages_step;
+  logic       [  IDX_W-1:0] req_idx;
+  logic       [  IDX_W-1:0] adm_idx;
+  logic       [  IDX_W-1:0] window_idx;
 
   // ===========================================================================
   // Admission
   // ===========================================================================
 
-  adm_req_t                                   req_q;
-  logic         [  CELLS_W:0]                 room_q;
-  logic         [  PAGES_W:0]                 need_q;
-  logic         [ALPHA_W-1:0]                 alpha_q;
-  logic         [CELLS_W-1:0]                 claim_q;
-  logic         [SHARE_W-1:0]                 share;
-  logic         [SHARE_W-1:0]                 share_ret;
-  logic         [SLACK_W-1:0]                 share_slack;
-  logic         [  CAP_W-1:0]                 cap_slack;
-  logic         [ FREE_W-1:0]                 reserve_slack;
-  logic         [PAGES_W-1:0]                 avail;
-  logic         [PAGES_W-1:0]                 free_count;
-  logic                                       fits_reserve;
-  logic                                       fits_cap;
-  logic                                       fits_share;
-  logic                                       admit;
+  adm_req_t                 req_q;
+  logic       [  CELLS_W:0] room_q;
+  logic       [  PAGES_W:0] need_q;
+  logic       [ALPHA_W-1:0] alpha_q;
+  logic       [CELLS_W-1:0] claim_q;
+  logic       [SHARE_W-1:0] share;
+  logic       [SHARE_W-1:0] share_ret;
+  logic       [SLACK_W-1:0] share_slack;
+  logic       [  CAP_W-1:0] cap_slack;
+  logic       [ FREE_W-1:0] reserve_slack;
+  logic       [PAGES_W-1:0] avail;
+  logic       [PAGES_W-1:0] free_count;
+  logic                     fits_reserve;
+  logic                     fits_cap;
+  logic                     fits_share;
+  logic                     admit;
 
-  logic         [CLASS_W-1:0]                 req_class;
+  logic       [CLASS_W-1:0] req_class;
 
   // Packed ends reach the counts a cycle late, to keep the packer's plan off
   // the claim read. An end registered in the answer cycle belongs to the
   // packet before the request and is taken off the claim read for it.
-  logic                                       end_q;
-  logic         [  IDX_W-1:0]                 end_idx;
-  pkt_cells_t                                 end_cells_q;
-  pkt_cells_t                                 end_claim;
-  pkt_pages_t                                 end_ret;
+  logic                     end_q;
+  logic       [  IDX_W-1:0] end_idx;
+  pkt_cells_t               end_cells_q;
+  pkt_cells_t               end_claim;
+  pkt_pages_t               end_ret;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,18 +129,66 @@ module lps_itm_qm
 
   assign req_class = adm_req.voq[CLASS_W-1:0];
 
-  // cap - n goes negative when the packet alone is over the cap
+  // Cell claims, read for the request. An admission writes its claim a cycle
+  // after the answer, to keep admit off the per-VOQ claim registers. A request
+  // to that VOQ in that cycle gets the claim beside the read, taken off the
+  // cap and added to n.
+  logic       [  CELLS_W-1:0] claim_read;
+  logic       [  CELLS_W-1:0] window_claim;
+  logic                       admit_q;
+  logic       [    IDX_W-1:0] admit_idx;
+  pkt_cells_t                 admit_cells;
+  pkt_cells_t                 claim_fix;
+  logic       [    CELLS_W:0] cap_left;
+  logic       [PKT_CELLS_W:0] cells_q;
+
+  assign claim_fix = admit_q && admit_idx == req_idx ? admit_cells : '0;
+  assign cap_left  = {1'b0, adm_cap[req_class]} - (CELLS_W + 1)'(claim_fix);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admit_q     <= 1'b0;
+      admit_idx   <= '0;
+      admit_cells <= '0;
+    end else begin
+      admit_q     <= admit;
+      admit_idx   <= adm_idx;
+      admit_cells <= req_q.cells;
+    end
+  end
+
+  lps_itm_qm_claims #(
+      .CFG(CFG)
+  ) u_claims (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .end_valid   (end_q),
+      .end_voq     (end_idx),
+      .end_cells   (end_cells_q),
+      .release_cell(release_cell),
+      .read_voq    (req_idx),
+      .read_claim  (claim_read),
+      .admit       (admit_q),
+      .admit_voq   (admit_idx),
+      .admit_cells (admit_cells),
+      .window_voq  (window_idx),
+      .window_claim(window_claim)
+  );
+
+  // cap - n goes negative when the packet and a pending claim are over the cap
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       req_q   <= '0;
       claim_q <= '0;
+      cells_q <= '0;
       room_q  <= '0;
       need_q  <= '0;
       alpha_q <= '0;
     end else begin
       req_q   <= adm_req;
-      claim_q <= cells_step[req_idx];
-      room_q  <= {1'b0, adm_cap[req_class]} - (CELLS_W + 1)'(adm_req.cells);
+      claim_q <= claim_read;
+      cells_q <= (PKT_CELLS_W + 1)'(adm_req.cells) + (PKT_CELLS_W + 1)'(claim_fix);
+      room_q  <= cap_left - (CELLS_W + 1)'(adm_req.cells);
       need_q  <= {1'b0, adm_reserve} + (PAGES_W + 1)'(adm_req.pages);
       alpha_q <= adm_alpha[req_class];
     end
@@ -186,20 +204,11 @@ module lps_itm_qm
   assign reserve_slack = FREE_W'(avail) + FREE_W'(end_ret) - FREE_W'(need_q);
   assign cap_slack = CAP_W'(room_q[CELLS_W-1:0]) + CAP_W'(end_claim) - CAP_W'(claim_q);
   assign share_slack   = SLACK_W'(share) + SLACK_W'(share_ret) + SLACK_W'(end_claim) -
-                         SLACK_W'(claim_q) - SLACK_W'(req_q.cells);
+                         SLACK_W'(claim_q) - SLACK_W'(cells_q);
   assign fits_reserve = !reserve_slack[FREE_W-1];
   assign fits_cap = !room_q[CELLS_W] && !cap_slack[CAP_W-1];
   assign fits_share = !share_slack[SLACK_W-1];
   assign admit = req_q.valid && fits_reserve && fits_cap && fits_share;
-
-  // The admitted VOQ takes its claim in the answer cycle from one shared adder,
-  // with its other changes of the cycle folded in.
-  logic [CELLS_W-1:0] claim_next;
-  logic [DELTA_W-1:0] adm_delta;
-
-  assign adm_delta = cells_delta[adm_idx];
-  assign claim_next = cells[adm_idx] + CELLS_W'(req_q.cells) +
-                      {{(CELLS_W - DELTA_W) {adm_delta[DELTA_W-1]}}, adm_delta};
 
   always_comb begin
     adm_rsp       = '0;
@@ -215,16 +224,32 @@ module lps_itm_qm
   logic [PKT_PAGES_W-1:0] pkt_taken;
   logic [PKT_PAGES_W-1:0] pages_base;
   logic [PKT_PAGES_W-1:0] taken_now;
-  logic                   open_take;
+  logic                   page_take;
+  logic [    PAGES_W-1:0] window_pages;
 
-  // a cell opening at index 0 takes a page out of the reservation
-  assign open_take  = pack_evt.open_valid && cursor[open_idx] == '0;
+  // held cells, pages and the open cursor that tells a page take
+  lps_itm_qm_counts #(
+      .CFG(CFG)
+  ) u_counts (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .open_valid  (pack_evt.open_valid),
+      .open_voq    (pack_evt.open_voq),
+      .page_take   (page_take),
+      .close_valid (pack_evt.close_valid),
+      .close_voq   (pack_evt.close_voq),
+      .release_cell(release_cell),
+      .voq_held    (voq_held),
+      .window_voq  (window_idx),
+      .window_pages(window_pages)
+  );
 
-  // An open in the answer cycle already belongs to the new packet, and a
-  // registered end to the one before it.
+  // A page take reaches the counts a cycle after its open. One seen in the
+  // answer cycle belongs to the packet before the request, as does a
+  // registered end, so an end returns the take of its own cycle as well.
   assign pages_base = admit ? req_q.pages : pkt_pages;
-  assign taken_now  = (admit ? '0 : pkt_taken) + PKT_PAGES_W'(open_take);
-  assign end_ret    = end_q ? pkt_pages - pkt_taken : '0;
+  assign taken_now  = admit ? '0 : pkt_taken + PKT_PAGES_W'(page_take);
+  assign end_ret    = end_q ? pkt_pages - pkt_taken - PKT_PAGES_W'(page_take) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,7 +290,7 @@ module lps_itm_qm
       free_count <= dram_pages;
       avail      <= dram_pages;
     end else begin
-      free_count <= free_count - PAGES_W'(open_take) + PAGES_W'(pages_returned);
+      free_count <= free_count - PAGES_W'(page_take) + PAGES_W'(pages_returned);
       avail      <= admit ? avail_admitted : avail_kept;
     end
   end
@@ -323,7 +348,6 @@ module lps_itm_qm
     if (pack_evt.close_valid && !head_bypass) close_queue[close_wr] <= pack_evt.close_voq;
   end
 
-  assign head_tail = tail[head_idx];
   assign need_page = head_tail.index == '0;
   assign place     = head_valid && (!wdesc_valid || wdesc_ready) && (!need_page || page_valid);
   assign alloc     = place && need_page;
@@ -357,6 +381,8 @@ module lps_itm_qm
   lps_itm_loc_t              floc_at;
   logic                      floc_last;
   logic                      floc_at_tail;
+  logic                      floc_wait;
+  logic                      head_wait;
   logic                      same_handoff;
   logic                      follow_busy;
   logic         [ VOQ_W-1:0] follow_voq;
@@ -365,9 +391,6 @@ module lps_itm_qm
   logic         [PAGE_W-1:0] follow_next;
 
   assign floc_go = floc_req.valid && floc_ready;
-  assign floc_at = fetch[floc_idx];
-  assign floc_last = floc_at.index == LAST_INDEX;
-  assign floc_at_tail = tail[floc_idx].page == floc_at.page;
 
   // Leaving the last cell of the tail page, the fetch pointer cannot follow a
   // link that is not written yet. It waits instead, and the next page placed
@@ -375,7 +398,7 @@ module lps_itm_qm
   // link writes off pages already back in the free list.
   assign same_handoff = alloc && floc_go && floc_last && head_voq == floc_req.voq &&
                         head_tail.page == floc_at.page;
-  assign handoff = fetch_wait[head_idx] || same_handoff;
+  assign handoff = head_wait || same_handoff;
   assign chain_valid = alloc && !handoff;
 
   assign floc_ready = !follow_busy;
@@ -393,6 +416,30 @@ module lps_itm_qm
       follow_busy <= 1'b0;
     end
   end
+
+  lps_itm_qm_pointers #(
+      .CFG(CFG)
+  ) u_pointers (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .head_voq     (head_voq),
+      .head_tail    (head_tail),
+      .head_wait    (head_wait),
+      .place        (place),
+      .place_loc    (place_loc),
+      .place_handoff(alloc && handoff),
+      .handoff_page (page_next),
+      .floc_go      (floc_go),
+      .floc_voq     (floc_req.voq),
+      .floc_at      (floc_at),
+      .floc_last    (floc_last),
+      .floc_at_tail (floc_at_tail),
+      .floc_wait    (floc_wait),
+      .same_handoff (same_handoff),
+      .follow_done  (follow_done),
+      .follow_voq   (follow_voq),
+      .follow_next  (follow_next)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -443,113 +490,6 @@ module lps_itm_qm
   );
 
   // ===========================================================================
-  // Per-VOQ update
-  // ===========================================================================
-
-  always_comb begin
-    for (int v = 0; v < V; v++) begin
-      cells_delta[v] = '0;
-      if (end_q && end_idx == IDX_W'(v)) begin
-        cells_delta[v] = cells_delta[v] - DELTA_W'(end_cells_q);
-      end
-      for (int g = 0; g < G; g++) begin
-        if (release_cell[g].valid && release_cell[g].voq == VOQ_W'(v)) begin
-          cells_delta[v] = cells_delta[v] - 1'b1;
-        end
-      end
-    end
-  end
-
-  // small signed steps first, then one adder per count
-  always_comb begin
-    for (int v = 0; v < V; v++) begin
-      held_step[v]   = '0;
-      pages_step[v]  = '0;
-      cursor_next[v] = cursor[v];
-
-      if (pack_evt.close_valid && pack_evt.close_voq == VOQ_W'(v)) begin
-        held_step[v] = held_step[v] + 1'b1;
-      end
-      if (pack_evt.open_valid && pack_evt.open_voq == VOQ_W'(v)) begin
-        cursor_next[v] = cursor[v] + 1'b1;
-        if (open_take) pages_step[v] = pages_step[v] + 1'b1;
-      end
-      for (int g = 0; g < G; g++) begin
-        if (release_cell[g].valid && release_cell[g].voq == VOQ_W'(v)) begin
-          held_step[v] = held_step[v] - 1'b1;
-          if (release_cell[g].page_free) pages_step[v] = pages_step[v] - 1'b1;
-        end
-      end
-
-      held_next[v] = held[v] + {{(CELLS_W - STEP_W) {held_step[v][STEP_W-1]}}, held_step[v]};
-      pages_next[v] = pages[v] + {{(PAGES_W - STEP_W) {pages_step[v][STEP_W-1]}}, pages_step[v]};
-      cells_step[v] = cells[v] + {{(CELLS_W - DELTA_W) {cells_delta[v][DELTA_W-1]}}, cells_delta[v]};
-      cells_next[v] = admit && adm_idx == IDX_W'(v) ? claim_next : cells_step[v];
-    end
-  end
-
-  always_comb begin
-    for (int v = 0; v < V; v++) begin
-      tail_next[v]       = tail[v];
-      fetch_next[v]      = fetch[v];
-      fetch_wait_next[v] = fetch_wait[v];
-
-      if (place && head_voq == VOQ_W'(v)) begin
-        tail_next[v].page  = place_loc.page;
-        tail_next[v].index = place_loc.index + 1'b1;
-        if (alloc && handoff) begin
-          fetch_next[v].page  = page_next;
-          fetch_next[v].index = '0;
-          fetch_wait_next[v]  = 1'b0;
-        end
-      end
-
-      if (floc_go && floc_req.voq == VOQ_W'(v)) begin
-        if (!floc_last) begin
-          fetch_next[v].index = floc_at.index + 1'b1;
-        end else if (floc_at_tail && !same_handoff) begin
-          fetch_next[v].index = '0;
-          fetch_wait_next[v]  = 1'b1;
-        end
-      end
-
-      if (follow_done && follow_voq == VOQ_W'(v)) begin
-        fetch_next[v].page  = follow_next;
-        fetch_next[v].index = '0;
-      end
-    end
-  end
-
-  // An empty VOQ starts with its fetch pointer waiting for the first page.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cells      <= '0;
-      held       <= '0;
-      pages      <= '0;
-      cursor     <= '0;
-      tail       <= '0;
-      fetch      <= '0;
-      fetch_wait <= '1;
-    end else begin
-      cells      <= cells_next;
-      held       <= held_next;
-      pages      <= pages_next;
-      cursor     <= cursor_next;
-      tail       <= tail_next;
-      fetch      <= fetch_next;
-      fetch_wait <= fetch_wait_next;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      voq_held <= '0;
-    end else begin
-      for (int v = 0; v < V; v++) voq_held[v] <= held_next[v] != '0;
-    end
-  end
-
-  // ===========================================================================
   // Arrival records
   // ===========================================================================
 
@@ -574,8 +514,8 @@ module lps_itm_qm
       voq_rd_rsp <= '0;
     end else begin
       voq_rd_rsp.valid <= voq_rd_req.valid;
-      voq_rd_rsp.cells <= cells[window_idx];
-      voq_rd_rsp.pages <= pages[window_idx];
+      voq_rd_rsp.cells <= window_claim;
+      voq_rd_rsp.pages <= window_pages;
     end
   end
 
@@ -587,9 +527,6 @@ module lps_itm_qm
   // taken from the low bits.
   assign req_idx    = adm_req.voq[IDX_W-1:0];
   assign adm_idx    = req_q.voq[IDX_W-1:0];
-  assign open_idx   = pack_evt.open_voq[IDX_W-1:0];
-  assign floc_idx   = floc_req.voq[IDX_W-1:0];
-  assign head_idx   = head_voq[IDX_W-1:0];
   assign window_idx = voq_rd_req.voq[IDX_W-1:0];
 
   if (IDX_W < VOQ_W) begin : g_short_index
@@ -617,10 +554,7 @@ module lps_itm_qm
   assert property (avail <= free_count);
 
   a_end_pages :
-  assert property (end_q |-> pkt_taken <= pkt_pages);
-
-  a_end_before_open :
-  assert property (end_q && open_take |-> admit);
+  assert property (end_q |-> 32'(pkt_taken) + 32'(page_take) <= 32'(pkt_pages));
 
   a_alpha_range :
   assert property (req_q.valid |-> alpha_q <= ALPHA_W'(ALPHA_MAX));
@@ -635,24 +569,13 @@ module lps_itm_qm
   assert property (floc_req.valid |-> floc_ready);
 
   a_floc_announced :
-  assert property (floc_go |-> !fetch_wait[floc_idx]);
+  assert property (floc_go |-> !floc_wait);
 
   a_wdesc_hold :
   assert property (wdesc_valid && !wdesc_ready |=> wdesc_valid && $stable(wdesc));
 
   a_place_ready :
   assert property (head_valid |-> ready);
-
-  for (genvar g = 0; g < G; g++) begin : g_release_checks
-    a_release_claimed :
-    assert property (release_cell[g].valid |->
-                     cells[release_cell[g].voq[IDX_W-1:0]] != '0 &&
-                     held[release_cell[g].voq[IDX_W-1:0]] != '0);
-
-    a_release_page_held :
-    assert property (release_cell[g].valid && release_cell[g].page_free |->
-                     pages[release_cell[g].voq[IDX_W-1:0]] != '0);
-  end
 `endif
 
 endmodule

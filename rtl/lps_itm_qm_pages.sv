@@ -71,6 +71,10 @@ module lps_itm_qm_pages
   logic        [    RETURN_W:0] return_in;
   logic        [  RETURN_W-1:0] return_slot    [             G];
 
+  logic                         chain_q;
+  logic        [    PAGE_W-1:0] chain_page_q;
+  logic        [    PAGE_W-1:0] chain_next_q;
+
   logic                         op_build;
   logic                         op_chain;
   logic                         op_follow;
@@ -84,14 +88,30 @@ module lps_itm_qm_pages
 
   assign build_last = build_index == dram_pages - 1'b1;
 
+  // A chain is written a cycle after its page is taken, to keep the close
+  // placement off the port. Its old tail page cannot be returned or followed
+  // before then, because the fetch pointer has not left it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chain_q      <= 1'b0;
+      chain_page_q <= '0;
+      chain_next_q <= '0;
+    end else begin
+      chain_q <= chain_valid;
+      if (chain_valid) begin
+        chain_page_q <= chain_page;
+        chain_next_q <= chain_next;
+      end
+    end
+  end
+
   // A pop leaves the list head stale for one cycle, until the link read returns.
   // Pushes and pops wait that cycle out.
   assign op_build = state == LIST_BUILD;
-  assign op_chain = !op_build && chain_valid;
-  assign op_follow = !op_build && !chain_valid && follow_valid && !follow_done;
-  assign op_push = state == LIST_READY && !chain_valid && !op_follow && !pop_wait &&
-                   return_count != '0;
-  assign op_pop = state == LIST_READY && !chain_valid && !op_follow && !pop_wait &&
+  assign op_chain = !op_build && chain_q;
+  assign op_follow = !op_build && !chain_q && follow_valid && !follow_done;
+  assign op_push = state == LIST_READY && !chain_q && !op_follow && !pop_wait && return_count != '0;
+  assign op_pop = state == LIST_READY && !chain_q && !op_follow && !pop_wait &&
                   return_count == '0 && list_count != '0 &&
                   prefetch_count < (PREFETCH_W + 1)'(PREFETCH_DEPTH);
 
@@ -105,8 +125,8 @@ module lps_itm_qm_pages
       link_addr  = PAGE_W'(build_index);
       link_wdata = PAGE_W'(build_index + 1'b1);
     end else if (op_chain) begin
-      link_addr  = chain_page;
-      link_wdata = chain_next;
+      link_addr  = chain_page_q;
+      link_wdata = chain_next_q;
     end else if (op_follow) begin
       link_addr = follow_page;
     end else if (op_push) begin

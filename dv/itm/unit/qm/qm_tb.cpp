@@ -44,6 +44,7 @@ constexpr int kFreeKey      = -1;     // key of the free count in the change log
 constexpr int kFlocLatency  = 4;
 constexpr int kFlocStuck    = 16;
 constexpr int kWdescStuck   = 64;
+constexpr int kPageWait     = 32;     // ready cycles a close that needs a new page may wait
 constexpr int kBuildSlack   = 16;
 constexpr int kQuiet        = 4;      // cycles without a request after a settings change
 constexpr int kReleasePhase = 0;
@@ -109,6 +110,7 @@ struct Sequence {
   int reset_every = 0;
   double request_share = 0.3;    // chance of a request in an idle cycle
   bool burst = false;            // a request may follow a predicted refusal at once
+  int length_low = 64;
   int length_high = 9216;
   double small_share = 0.5;
   std::vector<int> voqs;         // empty for all
@@ -128,6 +130,7 @@ struct Sequence {
   int cap = (1 << kCellsW) - 1;
   int reserve = 0;
   bool alpha_sweep = false;
+  bool keep_tails = false;       // every VOQ keeps a partly used tail page
   std::vector<std::string> targets;
 };
 
@@ -227,6 +230,22 @@ std::vector<Sequence> make_sequences() {
   list.push_back(s);
 
   s = Sequence{};
+  s.name = "tail-pages-falcon";
+  s.situation = "Every VOQ on a partly used tail page, DRAM_PAGES at V + ADM_RESERVE + 3";
+  s.cycles = 80000;
+  s.dram_pages = {kVoqs + 2 + 3};
+  s.reserve = 2;
+  s.keep_tails = true;
+  s.length_low = kSegDataMax + 1;
+  s.small_share = 0.3;
+  s.hold_period = 100;
+  s.release_share = 1.0;
+  s.request_share = 0.6;
+  s.targets = {"ALL_TAILS_ADMIT", "ALL_TAILS_REFUSE_RESERVE", "ALL_TAILS_NEW_PAGE", "TAILS_ONLY_ADMIT",
+               "PAGE_REUSE"};
+  list.push_back(s);
+
+  s = Sequence{};
   s.name = "reset-midflight-wren";
   s.situation = "Core reset every 1,000 to 3,000 cycles in the middle of traffic";
   s.reset_every = 2000;
@@ -315,6 +334,8 @@ class Bench {
   void core_reset();
   void check_drained();
   bool drained() const;
+  bool all_tails() const;
+  bool tails_only() const;
   bool recent_value(int key, int current, int value) const;
   void log_change(int key, int delta) {
     if (delta) change_log_.push_back({cycle_, key, delta});
@@ -375,6 +396,7 @@ class Bench {
   bool expect_rsp_ = false;
   int expect_admit_ = 0;  // 0 refuse, 1 admit, 2 either
   int rsp_voq_ = 0, rsp_cells_ = 0, rsp_pages_ = 0;
+  bool rsp_tails_only_ = false;
   int64_t next_request_ = 0;
 
   // this cycle's inputs
@@ -394,6 +416,7 @@ class Bench {
   int wdesc_prev_[3] = {0, 0, 0};
   int64_t floc_low_run_ = 0;
   int64_t wdesc_idle_run_ = 0;
+  int64_t page_wait_run_ = 0;
   int64_t last_floc_req_ = -10;
 
   std::map<std::string, int64_t> tally_;
@@ -487,7 +510,8 @@ void Bench::plan_packet(int voq, int cells, int pages) {
   const bool open = state.open && !(in_close_ && close_voq_ == voq);
   const bool in_open = open && random_.chance(0.7);
   const int low = in_open ? 0 : 1;
-  const int opens = random_.chance(0.1) ? low : random_.range(low, cells);
+  int opens = random_.chance(0.1) ? low : random_.range(low, cells);
+  if (seq_.keep_tails && (state.opens + opens) % kPageCells == 0) opens += opens < cells ? 1 : -1;
   int64_t at = cycle_ + 1 + random_.range(0, 2);
   if (open && !in_open) packet_.steps.push_back({at, true, false, false});
   for (int n = 0; n < opens; ++n) {
@@ -544,13 +568,21 @@ void Bench::drive() {
   request_now_ = false;
   const bool quiet = cycle_ - settings_cycle_ > kQuiet;
   const bool answered = !expect_rsp_ || (seq_.burst && expect_admit_ == 0);
-  if (ready && !packet_.active && answered && quiet && !draining_ && cycle_ >= next_request_ &&
+  // a quarter without requests lets the full pages drain back to the tail pages
+  const bool pause = seq_.keep_tails && (slot() / seq_.hold_period) % 4 == 2;
+  if (ready && !packet_.active && answered && quiet && !draining_ && !pause && cycle_ >= next_request_ &&
       random_.chance(seq_.request_share)) {
     request_now_ = true;
     req_voq_ = seq_.voqs.empty() ? random_.range(0, kVoqs - 1)
                                  : seq_.voqs[random_.range(0, int(seq_.voqs.size()) - 1)];
-    const int length = random_.chance(seq_.small_share) ? random_.range(64, 400)
-                                                        : random_.range(64, seq_.length_high);
+    if (seq_.keep_tails && random_.chance(0.7)) {
+      std::vector<int> bare;
+      for (int v = 0; v < kVoqs; ++v)
+        if (voqs_[v].opens % kPageCells == 0) bare.push_back(v);
+      if (!bare.empty()) req_voq_ = bare[random_.range(0, int(bare.size()) - 1)];
+    }
+    const int length = random_.chance(seq_.small_share) ? random_.range(seq_.length_low, 400)
+                                                        : random_.range(seq_.length_low, seq_.length_high);
     req_cells_ = packet_cells(length);
     req_pages_ = packet_pages(req_cells_);
   }
@@ -750,6 +782,21 @@ void Bench::check() {
       return;
     }
   }
+  // A close at index 0 took its page at the open, so a free page exists and
+  // the close must not wait for one to come back.
+  if (wdesc_valid && dut_->wdesc_ready) {
+    page_wait_run_ = 0;
+  } else if (!close_order_.empty() && voqs_[close_order_.front()].written % kPageCells == 0 && dut_->wdesc_ready) {
+    if (++page_wait_run_ > kPageWait) {
+      int unowned = 0;
+      for (int page = 0; page < dram_pages_; ++page) unowned += page_owner_[page] < 0;
+      fail("PAGE_EMPTY", voq_text(close_order_.front()) + " close at index 0 without a descriptor for " +
+                             std::to_string(page_wait_run_) + " cycles, " + std::to_string(unowned) +
+                             " pages owned by no VOQ, free " + std::to_string(free_) + " reserved " +
+                             std::to_string(reserved_));
+      return;
+    }
+  }
   if (!close_order_.empty() && !wdesc_valid && dut_->wdesc_ready) {
     if (++wdesc_idle_run_ > kWdescStuck) {
       fail("WDESC_STUCK", "no descriptor for " + std::to_string(close_order_.size()) + " closes");
@@ -944,6 +991,8 @@ void Bench::update() {
 
   // admission, answered in the next cycle
   expect_rsp_ = request_now_;
+  rsp_tails_only_ = request_now_ && tails_only();
+  if (rsp_tails_only_) ++tally_["TAILS_ONLY_REQUEST"];
   if (request_now_) {
     bool ambiguous = false;
     expect_admit_ = predict(req_voq_, req_cells_, req_pages_, ambiguous);
@@ -970,6 +1019,7 @@ void Bench::update() {
     const int page = dut_->wdesc_page;
     if (voq.written % kPageCells == 0) {
       if (page_used_[page]) ++tally_["PAGE_REUSE"];
+      if (all_tails()) ++tally_["ALL_TAILS_NEW_PAGE"];
       page_used_[page] = true;
       page_owner_[page] = voq_index;
       voq.tail_page = page;
@@ -1063,6 +1113,7 @@ void Bench::core_reset() {
   expect_rsp_ = false;
   request_now_ = false;
   wdesc_wait_ = false;
+  page_wait_run_ = 0;
   enabled_ = false;
   ready_seen_ = false;
   enable_cycle_ = cycle_ + random_.range(0, 40);
@@ -1087,6 +1138,22 @@ bool Bench::recent_value(int key, int current, int value) const {
     if (sum == value) return true;
   }
   return false;
+}
+
+// Every VOQ has opened a cell in its current page and not yet its last one,
+// so each holds a partly used tail page.
+bool Bench::all_tails() const {
+  for (const Voq& voq : voqs_)
+    if (voq.opens % kPageCells == 0) return false;
+  return true;
+}
+
+// Every page taken is a partly used tail page, so F is DRAM_PAGES - V.
+bool Bench::tails_only() const {
+  if (!all_tails() || packet_.active) return false;
+  for (const Voq& voq : voqs_)
+    if (voq.pages_open != 1) return false;
+  return true;
 }
 
 bool Bench::drained() const {
@@ -1155,8 +1222,10 @@ bool Bench::run() {
     const bool admitted = expect_rsp_ && dut_->adm_rsp_admit;
     if (expect_rsp_) {
       if (expect_admit_ == 2) ++tally_["ADMISSION_EITHER"];
+      if (all_tails()) ++tally_[admitted ? "ALL_TAILS_ADMIT" : "ALL_TAILS_REFUSE"];
       if (admitted) {
         ++tally_["ADMIT"];
+        if (rsp_tails_only_) ++tally_["TAILS_ONLY_ADMIT"];
         voqs_[rsp_voq_].claim += rsp_cells_;
         log_change(rsp_voq_, rsp_cells_);
         reserved_ += rsp_pages_;
@@ -1165,9 +1234,20 @@ bool Bench::run() {
         ++tally_["REFUSE"];
         const int tclass = rsp_voq_ & 3;
         const int room = free_ - reserved_;
-        if (room - rsp_pages_ < reserve_) ++tally_["REFUSE_RESERVE"];
-        else if (voqs_[rsp_voq_].claim + rsp_cells_ > cap_[tclass]) ++tally_["REFUSE_CAP"];
-        else ++tally_["REFUSE_ALPHA"];
+        if (room - rsp_pages_ < reserve_) {
+          ++tally_["REFUSE_RESERVE"];
+          if (all_tails()) ++tally_["ALL_TAILS_REFUSE_RESERVE"];
+          // With only tail pages taken, DRAM_PAGES >= V + ADM_RESERVE + 3
+          // leaves room for any packet.
+          if (rsp_tails_only_ && dram_pages_ >= kVoqs + reserve_ + 3) {
+            fail("DRAM_PAGES_RULE", voq_text(rsp_voq_) + " refused for the reserve with only tail pages taken, " +
+                                        std::to_string(dram_pages_) + " pages, reserve " + std::to_string(reserve_));
+          }
+        } else if (voqs_[rsp_voq_].claim + rsp_cells_ > cap_[tclass]) {
+          ++tally_["REFUSE_CAP"];
+        } else {
+          ++tally_["REFUSE_ALPHA"];
+        }
         if (request_now_) ++tally_["BACK_TO_BACK_REQUEST"];
       }
     }
