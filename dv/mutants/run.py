@@ -52,7 +52,8 @@ DRAWS = [(1, "f63e6de783593566c68d3444cd8022de8e5c9644"),
          (65, "710d12fc7957bb42777c966139c8d7687a334211"),
          (79, "c0c29f8a9f08ab322a907086dc014e29b8777ef1"),
          (83, "a4ca92e0e5130f68f237aac2bda66faa0df3929a"),
-         (85, "a4817b83903ed9c4748ef4fddc85944ec28dcffb")]
+         (85, "a4817b83903ed9c4748ef4fddc85944ec28dcffb"),
+         (86, "543a4b6f52732d2fb8a925757e22c04b96dacd49")]
 
 
 def draw_commit(row):
