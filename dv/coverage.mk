@@ -42,18 +42,19 @@ $(COV_DIR)/%/Vtop: $(COV_DEPS)
 
 # Every case runs, failing ones included, because the figure counts what was
 # exercised. A case that leaves no data file fails the report.
+# $(1): build, $(2): function that lists its cases
 define cov_run
 coverage-top-$(1): $(COV_DIR)/$(1)/Vtop
 	@rm -rf $(COV_DATA)/$(1) && mkdir -p $(COV_DATA)/$(1)
-	@printf '%s\n' $$(call top_cases,$(1)) | grep . | sed 's|.*/||; s|\.case$$$$||' \
+	@printf '%s\n' $$(call $(2),$(1)) | grep . | sed 's|.*/||; s|\.case$$$$||' \
 	  > $(COV_DATA)/$(1)/cases.list
-	@printf '%s\n' $$(call top_cases,$(1)) | grep . | xargs -P $(COV_JOBS) -I CASE sh -c \
+	@printf '%s\n' $$(call $(2),$(1)) | grep . | xargs -P $(COV_JOBS) -I CASE sh -c \
 	  'name=$(COV_DATA)/$(1)/$$$$(basename CASE .case); \
 	   timeout 1800 $(COV_DIR)/$(1)/Vtop $(COV_RUN) +case=CASE \
 	     +verilator+coverage+file+$$$$name.dat > $$$$name.log 2>&1; \
 	   echo "$$$$(basename CASE .case) $$$$?" >> $(COV_DATA)/$(1)/cases.rc'
 endef
-$(foreach build,$(COV_BUILDS),$(eval $(call cov_run,$(build))))
+$(foreach build,$(COV_BUILDS),$(eval $(call cov_run,$(build),top_cases)))
 
 # -----------------------------------------------------------------------------
 # Unit testbenches
@@ -139,3 +140,53 @@ coverage: $(addprefix coverage-top-,$(COV_BUILDS)) coverage-unit
 	  --points $(foreach build,$(COV_BUILDS) unit,$(build)=$(COV_DIR)/$(build).dat) \
 	  --exclusions $(COV_EXCLUDE) --rtl $(sort $(wildcard rtl/*.sv)) --target $(COV_TARGET) \
 	  > $(COV_DIR)/report.txt; status=$$?; cat $(COV_DIR)/report.txt; exit $$status
+
+# -----------------------------------------------------------------------------
+# Ingress traffic manager
+# -----------------------------------------------------------------------------
+
+# The two 8-output test builds are built again from the sources and flags of
+# dv/itm.mk, with the ITM cover points, and reported apart from the scheduler
+# over rtl/lps_itm_*.sv. The testbench sources are listed here by wildcard,
+# because dv/itm.mk is read after this file.
+COV_ITM_BUILDS  := itm_iq8 itm_cioq8
+COV_ITM_SV      := $(COV_SRC_DIR)/lps_cover_itm.sv
+COV_ITM_EXCLUDE := $(COV_SRC_DIR)/itm_exclusions.tsv
+COV_ITM_DIR     := $(COV_DIR)/itm
+COV_ITM_DEPS    := $(wildcard rtl/*.sv rtl/*.f $(addprefix dv/itm/tb/*.,sv cpp h) \
+                     $(addprefix dv/itm/model/*.,cpp h) dv/tb/*.cpp dv/tb/*.h dv/model/*.cpp \
+                     dv/model/*.h sw/*.h) $(COV_ITM_SV) $(COV_CPP)
+
+# With block splitting off, the grant B lookup of lps_itm_fetch reads as a
+# combinational loop (UNOPTFLAT). Verilator settles such a block by repeated
+# evaluation, so the warning costs only speed and is waived here.
+COV_ITM_FLAGS   := $(COV_FLAGS) -Wno-UNOPTFLAT
+
+.PHONY: coverage-itm $(addprefix coverage-top-,$(COV_ITM_BUILDS))
+
+$(COV_ITM_BUILDS:%=$(COV_DIR)/%/Vtop): $(COV_DIR)/%/Vtop: $(COV_ITM_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(ITM_VFLAGS) $(COV_ITM_FLAGS) -Mdir $(@D) \
+	  -CFLAGS -DLPS_ITM_GRANTS=$(ITM_GRANTS_$*) -CFLAGS -DLPS_ITM_OUTPUTS=$(ITM_OUTPUTS_$*) \
+	  -CFLAGS -DLPS_ENGINES=$(ITM_GRANTS_$*) -CFLAGS -DLPS_PORTS=8 \
+	  -CFLAGS -DLPS_ITM_BUILD_NAME=\\\"$*\\\" -CFLAGS -DLPS_BUILD_NAME=\\\"$*\\\" \
+	  rtl/lps_lint.vlt $(ITM_RTL_$*) $(COV_ITM_SV) $(abspath $(ITM_SRCS) $(COV_CPP)) \
+	  > $(@D).log 2>&1 || { tail -50 $(@D).log; exit 1; }
+
+$(foreach build,$(COV_ITM_BUILDS),$(eval $(call cov_run,$(build),itm_cases)))
+
+coverage: coverage-itm
+
+coverage-itm: $(addprefix coverage-top-,$(COV_ITM_BUILDS))
+	@mkdir -p $(COV_ITM_DIR)
+	$(foreach build,$(COV_ITM_BUILDS),$(VERILATOR_COVERAGE) --write $(COV_ITM_DIR)/$(build).dat \
+	  $$(ls $(COV_DATA)/$(build)/*.dat) &&) true
+	$(VERILATOR_COVERAGE) --write $(COV_ITM_DIR)/all.dat $(COV_ITM_BUILDS:%=$(COV_ITM_DIR)/%.dat)
+	$(VERILATOR_COVERAGE) --write $(COV_ITM_DIR)/start.dat $$(ls $(COV_ITM_BUILDS:%=$(COV_DATA)/%/*.start))
+	$(VERILATOR_COVERAGE) --write-info $(COV_ITM_DIR)/all.info $(COV_ITM_DIR)/all.dat
+	python3 $(COV_REPORT) --info $(COV_ITM_DIR)/all.info --merged $(COV_ITM_DIR)/all.dat \
+	  --start $(COV_ITM_DIR)/start.dat \
+	  --data $(COV_DATA) --runs $(COV_ITM_BUILDS) \
+	  --points $(foreach build,$(COV_ITM_BUILDS),$(build)=$(COV_ITM_DIR)/$(build).dat) \
+	  --exclusions $(COV_ITM_EXCLUDE) --rtl $(sort $(wildcard rtl/lps_itm_*.sv)) --target $(COV_TARGET) \
+	  > $(COV_ITM_DIR)/report.txt; status=$$?; cat $(COV_ITM_DIR)/report.txt; exit $$status

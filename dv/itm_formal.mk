@@ -6,9 +6,11 @@ ITM_FORMAL_DIR   := $(abspath $(BUILD))/formal-itm
 ITM_FORMAL_SBY   := dv/formal/itm/lps_itm_formal.sby
 ITM_FORMAL_PAGES := page_owner
 ITM_FORMAL_ORDER := order_qm order_fetch order_fetch_iq
-ITM_FORMAL_TASKS := $(ITM_FORMAL_PAGES) $(ITM_FORMAL_ORDER)
+ITM_FORMAL_LONG  := order_fetch_prove
+ITM_FORMAL_TASKS := $(ITM_FORMAL_PAGES) $(ITM_FORMAL_ORDER) $(ITM_FORMAL_LONG)
 ITM_FORMAL_RTL   := rtl/lps_pkg.sv rtl/lps_itm_pkg.sv rtl/lps_ram_1rw.sv rtl/lps_rr_arb.sv \
                     rtl/lps_itm_qm_link.sv rtl/lps_itm_qm_pages.sv rtl/lps_itm_qm_records.sv \
+                    rtl/lps_itm_qm_claims.sv rtl/lps_itm_qm_counts.sv rtl/lps_itm_qm_pointers.sv \
                     rtl/lps_itm_qm.sv rtl/lps_itm_fetch_counts.sv rtl/lps_itm_fetch.sv
 ITM_FORMAL_DV    := dv/formal/itm/lps_itm_fetch_cache_model.sv \
                     dv/formal/itm/lps_itm_formal_pages.sv \
@@ -18,11 +20,15 @@ ITM_FORMAL_SEEDS := itm-formal-amber itm-formal-birch itm-formal-cobalt itm-form
 ITM_FORMAL_VFLAGS := --binary --assert --timing --timescale 1ps/1ps -Wall \
                      --x-initial unique --x-assign unique -j $(if $(filter 1,$(JOBS)),1,2)
 
-.PHONY: formal-itm formal-itm-pages formal-itm-order formal-itm-sim
+.PHONY: formal-itm formal-itm-pages formal-itm-order formal-itm-long formal-itm-sim
 formal: formal-itm
 formal-itm: formal-itm-pages formal-itm-order formal-itm-sim
 formal-itm-pages: $(addprefix formal-itm-,$(ITM_FORMAL_PAGES))
 formal-itm-order: $(addprefix formal-itm-,$(ITM_FORMAL_ORDER))
+
+# The unbounded proof with two grants per word takes about 10 CPU minutes, so
+# make formal runs its bounded form (order_fetch) and leaves it out.
+formal-itm-long: $(addprefix formal-itm-,$(ITM_FORMAL_LONG))
 
 # -----------------------------------------------------------------------------
 # proofs

@@ -128,8 +128,10 @@ module lps_itm_formal_order
   // Every packet is one cell. Its request is answered in the next cycle, and
   // an admitted packet opens and ends in the answer cycle and closes in the
   // cycle after, when the close queue has room. The next request waits for
-  // the close, as rx waits for the end of the previous packet.
+  // the close and comes at least three cycles after the one before, as rx
+  // takes start beats.
   logic             adm_req_q;
+  logic             adm_rsp_q;
   logic [VOQ_W-1:0] adm_voq_q;
   logic             close_wait;
   logic [VOQ_W-1:0] close_voq;
@@ -140,7 +142,7 @@ module lps_itm_formal_order
 
   always_comb begin
     adm_req       = '0;
-    adm_req.valid = ready && close && !adm_req_q && (!close_wait || close_room);
+    adm_req.valid = ready && close && !adm_req_q && !adm_rsp_q && (!close_wait || close_room);
     adm_req.voq   = VOQ_W'(close_pick);
     adm_req.cells = PKT_CELLS_W'(1);
     adm_req.pages = PKT_PAGES_W'(1);
@@ -149,11 +151,13 @@ module lps_itm_formal_order
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adm_req_q  <= 1'b0;
+      adm_rsp_q  <= 1'b0;
       adm_voq_q  <= '0;
       close_wait <= 1'b0;
       close_voq  <= '0;
     end else begin
       adm_req_q <= adm_req.valid;
+      adm_rsp_q <= adm_rsp.valid;
       adm_voq_q <= adm_req.voq;
       if (adm_rsp.valid && adm_rsp.admit) begin
         close_wait <= 1'b1;
