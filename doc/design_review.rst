@@ -372,7 +372,9 @@ scheduler specification. The findings and the fix taken into
 doc/itm_interface.rst are listed in the following table. Cases whose names
 end in ``_p8`` and ``_c8`` run on the itm_iq8 and itm_cioq8 test
 configurations, and every case compares the card with its reference model in
-every slot.
+every slot. The cover points named in the rows are those of ``make
+coverage-itm`` (dv/coverage/README.rst, section 7), hit on both test
+configurations unless a row says otherwise.
 
 .. list-table:: Review of the ingress traffic manager
    :header-rows: 1
@@ -393,8 +395,11 @@ every slot.
        from a close-rate bucket. Without a token the cell stays open (section
        5.4).
      - Cases ``itm_all_voq_line_p8`` and ``itm_all_voq_line_c8`` (input never
-       held back, 0.66 cells written per slot), and ``itm_close_settings_*``
-       and ``itm_bucket_write_p8`` for the bucket settings.
+       held back, 0.66 cells written per slot against a target of at most
+       one), and ``itm_close_settings_*``, ``itm_bucket_write_p8`` and
+       ``itm_bucket_traffic_*`` for the bucket settings, with every close
+       compared with the model. Cover points ``c_bucket_empty_end`` and
+       ``c_bucket_empty_sweep``.
    * - 2
      - The grant PCS re-locked one slot late, so the word with seq *q* was
        processed while the card counted *q* + 1. Its cells met another
@@ -409,7 +414,8 @@ every slot.
        configuration, no packet lost) and ``itm_grant_slip_tight_*`` (no margin:
        the link stays down with rising RTT errors). The Murphi model
        ``itm_link.m`` (``make model``), whose counterexample without margin gave
-       the rule of section 3.2.
+       the rule of section 3.2. Cover points ``c_lock_lost``,
+       ``c_withhold_end`` and ``c_lock_after_loss``.
    * - 3
      - Page 812 had held cells of VOQ (3,0) and was given to VOQ (7,1). A
        write of a (7,1) cell failed, the DRAM kept the old cell with its good
@@ -420,7 +426,12 @@ every slot.
        departs as a null cell (section 8.3).
      - Cases ``itm_dram_errors_p8`` and ``itm_dram_errors_c8``, with 2% of the
        writes failing on the 64-page test configuration, so failed writes land
-       on reused pages. The model checks that no cell leaves on another VOQ.
+       on reused pages. The testbench checks the output and class of every
+       cell header. ``itm_dram_rewrite_*`` fails one write in fifty over a
+       location that still holds a good cell of the run (24 such writes on
+       itm_iq8, 20 of them over a cell of another VOQ) and requires a null
+       cell for each.
+       Cover point ``c_null_read_error``.
    * - 4
      - One write held for 6 slots released five more responses back to back.
        The snapshot of VOQ (5,2) counted four cells whose records were sent in
@@ -429,10 +440,12 @@ every slot.
      - Medium
      - A cell is announced, counted in the occupancy and fetchable only when
        its record is sent (section 6.2).
-     - Every case compares each snapshot with the model. Write latencies with
-       a late tail release responses in bursts in ``itm_uniform95_mix_*`` and
-       ``itm_soak_*``. A system case with the scheduler RTL has not been
-       written.
+     - Every case compares each snapshot with the model, and the testbench
+       compares it with the announced cells less the departed ones. Cases
+       ``itm_write_limit_*`` hold write responses for 48 to 64 cycles with
+       dead cycles on ``b``, so that ``wbuf_cells`` writes are open and the
+       responses are released in bursts. Cover points ``c_writes_at_limit``
+       and ``c_record_queue_full``.
    * - 5
      - Two departures per slot from one backlogged VOQ need eight 512-bit read
        beats in eight cycles, so any refresh made the read queue grow for the
@@ -440,8 +453,9 @@ every slot.
      - Medium
      - ITM-CIOQ2 moves a cell in two 1,024-bit beats, and the specification
        states the bandwidth and latency the memory must give (section 7).
-     - Cases ``itm_drain_c8`` and ``itm_drain_c2`` (two cells per slot, no
-       late cell).
+     - Cases ``itm_drain_c8`` and ``itm_drain_c2`` (at least 1.96 cells per
+       slot from DRAM, no late or phantom null cell). Cover point
+       ``c_two_cells_one_slot`` (itm_cioq8).
    * - 6
      - Free space was counted in cells while pages are taken 16 cells at a
        time and partly used tail pages were not counted, so a low reserve let a
@@ -449,9 +463,13 @@ every slot.
      - Medium
      - Free space is counted in pages, tail pages count as taken, and every
        page a packet can need is reserved at its start beat (section 5.2).
-     - Cases ``itm_admission_*`` and ``itm_flood_*`` (admission drops at a full
-       16- and 64-page region). The case of every VOQ holding a partly used
-       tail page at a full buffer has not been written.
+     - Cases ``itm_admission_*`` (105 and 68 admission drops at a full
+       16-page region) and ``itm_flood_p8`` (183 admission drops at a full
+       64-page region). ``itm_flood_c8`` drains two cells per slot and makes
+       no admission drop, and neither flood case has a target on drops.
+       ``itm_tail_pages_*`` floods a region of 35 pages, so that every VOQ
+       holds a partly used tail page in at least one slot while packets are
+       still admitted and dropped (784 and 787 admission drops).
 
 6.1 Later findings
 ------------------
@@ -483,8 +501,11 @@ top-level tests, are listed in the following table.
      - High
      - A cell waiting in the packer counts as a cell the VOQ holds (section
        5.3).
-     - Pack unit sequence ``max-length-osprey`` and the cases
-       ``itm_uniform95_mix_*`` and ``itm_backpressure_*``.
+     - The early close check of the pack unit testbench, which fails a close
+       made before the VOQ's previous cell was handed over, in every sequence
+       (``max-length-osprey`` among them), and the cases
+       ``itm_uniform95_mix_*`` and ``itm_backpressure_*``. Cover point
+       ``c_end_behind_pending_close``.
    * - 9
      - The admission of a packet waited for the previous packet's end to be
        packed, so behind a full write buffer the decision and its counter came
@@ -494,25 +515,39 @@ top-level tests, are listed in the following table.
      - The admission is decided one cycle after the start beat, and a start
        beat is taken only when every beat of the packet before it has been
        packed (sections 5.1 and 14.2).
-     - Cases ``itm_flood_*`` and ``itm_lock_loss_*`` and the hold-back cases
-       ``itm_holdback_*``.
+     - Cases ``itm_flood_*`` and ``itm_lock_loss_*``, whose reads of
+       CNT_PKT_ACCEPTED during traffic are judged against a verdict at most
+       four cycles after the start beat, and the hold-back cases
+       ``itm_holdback_*``, which require the input never to be held back
+       with room in the write buffer.
    * - 10
      - With DRAM_PAGES not above the number of VOQs, every page could be a
        partly used tail page of an empty VOQ, and every packet was dropped for
        good, because each admitted packet reserves at least one page.
      - Low
      - DRAM_PAGES must be at least *V* + ADM_RESERVE + 3 (section 6.1).
-     - A rule on the setting. No case runs below it.
+     - Cases ``itm_tail_pages_*`` run at the least setting, 35 pages for 32
+       VOQs, and admit packets while every VOQ holds a tail page. No case
+       shows the failure below the rule. The cases ``itm_admission_*`` run
+       below it, with 16 pages where 32 VOQs and an ADM_RESERVE of 2 need 37,
+       but with three VOQs in use, so they do not reach the failing case.
    * - 11
      - FLUSH_TIMEOUT within 32 slots of 65,535 let the 16-bit age of an open
        cell wrap between two sweep visits, so the cell was never queued for a
        close.
      - Low
-     - Not fixed. Listed as a known issue.
-     - None.
+     - Open cells are stamped with 17 bits, so their age cannot wrap before
+       the longest timeout is reached, and a cell open longer than
+       FLUSH_TIMEOUT closes within the timeout plus 32 slots and the wait for
+       tokens (section 5.4).
+     - Cases ``itm_flush_max_*``, with FLUSH_TIMEOUT 65,535 and one VOQ whose
+       last cell can close only by the flush sweep.
    * - 12
      - The read-error interrupt was raised at the error response, so a header
        that failed its checks after a good response raised none.
      - Low
      - The bit is set when a null cell departs for a read error (section 13).
-     - Cases ``itm_dram_errors_*``.
+     - Cases ``itm_dram_errors_*``, with IRQ_ENABLE 7, IRQ_STATUS read
+       during traffic and compared after the drain. Their failed writes give
+       reads with a good response and a header that fails the checks, which
+       is the failing case.
