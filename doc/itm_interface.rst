@@ -641,13 +641,17 @@ reset alone clears every cell, count, page, pointer, register and counter and
 restarts the slot timer. While ``rst_n`` is low ``pkt_ready``, ``ing_valid``,
 ``cell_valid``, every AXI valid and ready, are low. The DRAM controller must
 be reset with the core, because the AXI port starts again from idle. The APB
-port sees the core reset through a two-stage synchronizer, and an access that
-starts or waits while it shows reset completes at once with ``pslverr``.
+port sees the core reset through a two-stage synchronizer. An access that
+starts while the synchronizer shows reset completes with ``pslverr`` and no
+wait state, and one that is waiting for the core when ``rst_n`` is asserted
+completes with ``pslverr`` by the third ``pclk`` edge after it. The
+synchronizer clears on the second ``pclk`` edge after ``rst_n`` is released,
+and an access in the first cycle after that completes normally.
 
 An APB reset alone returns the access state machine to idle and leaves the
 core running with its current registers. While ``presetn`` is low ``pready``
-is low and no access is accepted. An access in the first cycle after either
-reset ends completes normally. A write whose access is ended by an APB reset
+is low and no access is accepted. An access in the first cycle after
+``presetn`` is released completes normally. A write whose access is ended by an APB reset
 may or may not take effect. ``irq`` is driven in the ``pclk`` domain and is
 low while ``presetn`` is low. It follows a change of IRQ_STATUS or IRQ_ENABLE
 one core cycle and two ``pclk`` cycles later, which can be after the
