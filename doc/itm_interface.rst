@@ -273,7 +273,11 @@ taken and discarded.
 ``pkt_ready`` is low during core reset. A start beat is taken no sooner than
 three cycles after the previous start beat, so ``pkt_ready`` can be low in
 the two cycles after a start beat. Apart from this it is low only while a
-full cell waits for room in the write buffer. At 100 Gb/s no 64-byte packet
+full cell waits for room in the write buffer. Beats are packed in the order in which
+they are taken. While a closed cell waits for room in the write buffer, the
+beats already taken wait behind it, so the claim release of an end beat
+(section 5.2), a page take and the age of a cell (section 5.4) can start as
+late as the cycle in which that cell enters the buffer. At 100 Gb/s no 64-byte packet
 starts within three cycles of the previous one, so the input is never held
 back at line rate while the write buffer has room.
 
