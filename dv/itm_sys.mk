@@ -6,8 +6,9 @@ SYS_DIR   := $(BUILD)/itm_sys
 SYS_JOBS  ?= $(JOBS)
 SYS_CASES := $(sort $(wildcard dv/tests/cases/sys_*.case))
 SYS_SRCS  := $(sort $(wildcard dv/itm/sys/*.cpp)) \
-             $(addprefix dv/itm/tb/,axi_dram.cpp cell_check.cpp itm_case.cpp packet_source.cpp) \
-             $(addprefix dv/tb/,apb_master.cpp fabric.cpp link.cpp words.cpp) \
+             $(addprefix dv/itm/tb/,axi_dram.cpp bench_report.cpp case_line.cpp cell_check.cpp itm_case.cpp \
+                                    packet_source.cpp) \
+             $(addprefix dv/tb/,apb_master.cpp case_file.cpp fabric.cpp link.cpp words.cpp) \
              dv/model/lps_model.cpp
 SYS_HDRS  := $(wildcard dv/itm/sys/*.h dv/itm/tb/*.h dv/tb/*.h dv/model/*.h) sw/lps_regs.h
 SYS_RUN   := +verilator+rand+reset+2

@@ -4,7 +4,6 @@
 #include "sys_bench.h"
 
 #include <algorithm>
-#include <cinttypes>
 #include <cstdio>
 #include <ctime>
 #include <stdexcept>
@@ -17,6 +16,11 @@ namespace sys_tb {
 
 namespace {
 
+using itm_tb::fixed;
+using itm_tb::hex;
+using itm_tb::hex32;
+using itm_tb::print_figure;
+
 constexpr uint64_t kClkHalf = 1042;     // ps, 480 MHz
 constexpr uint64_t kPclkHalf = 5000;    // ps, 100 MHz
 constexpr uint64_t kPclkOffset = 1337;  // ps, keeps the two clocks apart
@@ -24,7 +28,6 @@ constexpr int kLinkUp = 3;
 constexpr long kReadyLimit = 4000;      // slots
 constexpr long kBringUpLimit = 1500;    // slots
 constexpr long kDrainCheck = 64;        // slots between drain checks
-constexpr size_t kErrorLimit = 12;      // errors printed per check
 
 // card registers
 constexpr uint32_t kCardBuildId = 0x000;
@@ -72,24 +75,6 @@ const char* const kSchedulerCounterNames[kSchedulerCounters] = {
     "CNT_CRC", "CNT_RANGE", "CNT_SEQ", "CNT_LINKDOWN", "CNT_MISSED", "CNT_AMBIG", "CNT_FORCED", "CNT_RTTERR",
     "CNT_CREDIT"};
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%016" PRIx64, value);
-  return text;
-}
-
-std::string hex32(uint32_t value) {
-  char text[16];
-  std::snprintf(text, sizeof text, "0x%08" PRIx32, value);
-  return text;
-}
-
-std::string fixed(double value, int digits = 4) {
-  char text[32];
-  std::snprintf(text, sizeof text, "%.*f", digits, value);
-  return text;
-}
-
 }  // namespace
 
 // =============================================================================
@@ -101,17 +86,17 @@ Bench::Card::Card(const SysSpec& spec, int card_port, int grant, int ingress, in
       grant_link_delay(grant),
       ingress_link_delay(ingress),
       offset(start),
-      source(spec.card, seed ^ itm_tb::seed_of("packets")),
-      dram(spec.card, seed ^ itm_tb::seed_of("dram"), spec.card.dram_base,
+      source(spec.card, seed ^ tb::seed_hash("packets")),
+      dram(spec.card, seed ^ tb::seed_hash("dram"), spec.card.dram_base,
            spec.card.pages > 0 ? spec.card.pages : itm_tb::kBuildPages),
-      grant_link(grant, seed ^ itm_tb::seed_of("grant")),
-      ingress_link(ingress - 1, seed ^ itm_tb::seed_of("ingress")),
+      grant_link(grant, seed ^ tb::seed_hash("grant")),
+      ingress_link(ingress - 1, seed ^ tb::seed_hash("ingress")),
       data_line(ingress - 1) {}
 
 Bench::Bench(const SysSpec& spec, VerilatedContext& context)
     : spec_(spec),
       context_(context),
-      rng_(itm_tb::seed_of(spec.seed)),
+      rng_(tb::seed_hash(spec.seed)),
       pages_(spec.card.pages > 0 ? spec.card.pages : itm_tb::kBuildPages) {
   // links and reset offsets of the cards
   for (int p = 0; p < kCards; ++p) {
@@ -125,7 +110,7 @@ Bench::Bench(const SysSpec& spec, VerilatedContext& context)
       }
     const int offset = static_cast<int>(rng_() % static_cast<uint64_t>(spec.offset_max + 1));
     cards_.push_back(std::make_unique<Card>(spec, p, grant, ingress, offset,
-                                            itm_tb::seed_of(spec.seed + "/card/" + std::to_string(p))));
+                                            tb::seed_hash(spec.seed + "/card/" + std::to_string(p))));
     tb::PauseSpec pause;
     for (const PauseSpec& entry : spec.pauses)
       if (entry.output == p) {
@@ -133,7 +118,7 @@ Bench::Bench(const SysSpec& spec, VerilatedContext& context)
         pause.mean_length = entry.length;
       }
     egress_.emplace_back(pause, spec.xoff_threshold,
-                         itm_tb::seed_of(spec.seed + "/egress/" + std::to_string(p)));
+                         tb::seed_hash(spec.seed + "/egress/" + std::to_string(p)));
   }
   checkers_.resize(kCards);
   for (int o = 0; o < kCards; ++o)
@@ -964,16 +949,9 @@ void Bench::finish() {
   }
 }
 
-void Bench::fail(const std::string& check, const std::string& text) {
-  if (std::find(failed_.begin(), failed_.end(), check) == failed_.end()) failed_.push_back(check);
-  const long count = ++errors_[check];
-  if (count <= static_cast<long>(kErrorLimit)) std::printf("  %s: %s\n", check.c_str(), text.c_str());
-  if (count == static_cast<long>(kErrorLimit)) std::printf("  %s: further errors not printed\n", check.c_str());
-}
+void Bench::fail(const std::string& check, const std::string& text) { verdict_.fail(check, text); }
 
-void Bench::figure(const std::string& label, const std::string& value) {
-  std::printf("  %-34s %s\n", (label + ":").c_str(), value.c_str());
-}
+void Bench::figure(const std::string& label, const std::string& value) { print_figure(label, value); }
 
 bool Bench::run() {
   const std::clock_t start = std::clock();
@@ -1020,9 +998,9 @@ bool Bench::run() {
   run_slots(2 * spec_.rtt + 16);
 
   if (generating_) finish();
-  const bool pass = failed_.empty();
+  const bool pass = verdict_.failed.empty();
   std::string checks;
-  for (const std::string& check : failed_) checks += (checks.empty() ? "" : ", ") + check;
+  for (const std::string& check : verdict_.failed) checks += (checks.empty() ? "" : ", ") + check;
   figure("CPU time", fixed(static_cast<double>(std::clock() - start) / CLOCKS_PER_SEC, 1) + " s");
   std::printf("%s: %s%s\n", spec_.name.c_str(), pass ? "PASS" : "FAIL", pass ? "" : (" (" + checks + ")").c_str());
   return pass;

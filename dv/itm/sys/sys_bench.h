@@ -5,7 +5,6 @@
 
 #include <array>
 #include <cstdint>
-#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -13,6 +12,7 @@
 
 #include "apb_master.h"
 #include "axi_dram.h"
+#include "bench_report.h"
 #include "cell_check.h"
 #include "fabric.h"
 #include "link.h"
@@ -181,8 +181,7 @@ class Bench {
   } stats_;
 
   // verdict
-  std::vector<std::string> failed_;
-  std::map<std::string, long> errors_;
+  itm_tb::Verdict verdict_;
   bool stop_ = false;
   bool assert_reported_ = false;
 };

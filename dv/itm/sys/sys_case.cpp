@@ -3,11 +3,11 @@
 // =============================================================================
 #include "sys_case.h"
 
-#include <fstream>
 #include <map>
 #include <set>
-#include <sstream>
 #include <stdexcept>
+
+#include "case_line.h"
 
 namespace sys_tb {
 
@@ -20,118 +20,15 @@ const std::map<std::string, uint32_t> kCardRegisters = {
 
 const std::set<std::string> kTargets = {"packets", "drops", "cellrate", "nulls", "missed"};
 
-struct Line {
-  std::string where;
-  std::istringstream in;
-
-  [[noreturn]] void fail(const std::string& what) const { throw std::runtime_error(where + ": " + what); }
-
-  std::string word() {
-    std::string text;
-    if (!(in >> text)) fail("missing argument");
-    return text;
-  }
-
-  bool more() {
-    in >> std::ws;
-    return !in.eof();
-  }
-
-  long integer() {
-    const std::string text = word();
-    try {
-      size_t used = 0;
-      const long value = std::stol(text, &used, 0);
-      if (used != text.size()) fail("bad number " + text);
-      return value;
-    } catch (const std::logic_error&) {
-      fail("bad number " + text);
-    }
-  }
-
-  double real() {
-    const std::string text = word();
-    try {
-      size_t used = 0;
-      const double value = std::stod(text, &used);
-      if (used != text.size()) fail("bad number " + text);
-      return value;
-    } catch (const std::logic_error&) {
-      fail("bad number " + text);
-    }
-  }
-
-  double probability() {
-    const double value = real();
-    if (value < 0.0 || value > 1.0) fail("probability out of range");
-    return value;
-  }
-};
-
-void parse_sizes(Line& line, itm_tb::CaseSpec& card) {
-  card.sizes.clear();
-  while (line.more()) {
-    const std::string size = line.word();
-    if (size == "mix") {
-      card.sizes.push_back(itm_tb::kSizeMix);
-      continue;
-    }
-    const size_t dots = size.find("..");
-    Line low{line.where, std::istringstream(dots == std::string::npos ? size : size.substr(0, dots))};
-    const long bytes = low.integer();
-    long upto = bytes;
-    if (dots != std::string::npos) {
-      Line high{line.where, std::istringstream(size.substr(dots + 2))};
-      upto = high.integer();
-    }
-    if (bytes < itm_tb::kPacketMin || upto > itm_tb::kPacketMax || upto < bytes) line.fail("size outside 64 to 9,216");
-    for (long length = bytes; length <= upto; ++length) card.sizes.push_back(static_cast<int>(length));
-  }
-  if (card.sizes.empty()) line.fail("no size");
-}
-
-void parse_dram(Line& line, itm_tb::CaseSpec& card) {
-  const std::string what = line.word();
-  if (what == "write") {
-    card.dram.write_min = static_cast<int>(line.integer());
-    card.dram.write_max = static_cast<int>(line.integer());
-  } else if (what == "read") {
-    card.dram.read_min = static_cast<int>(line.integer());
-    card.dram.read_max = static_cast<int>(line.integer());
-    if (line.more()) {
-      card.dram.read_tail = line.probability();
-      card.dram.read_tail_extra = static_cast<int>(line.integer());
-    }
-  } else {
-    line.fail("dram setting is write or read");
-  }
-  if (card.dram.write_min < 1 || card.dram.write_max < card.dram.write_min || card.dram.read_min < 1 ||
-      card.dram.read_max < card.dram.read_min)
-    line.fail("bad latency range");
-}
-
 }  // namespace
 
 SysSpec load_sys_case(const std::string& path) {
-  std::ifstream file(path);
-  if (!file) throw std::runtime_error(path + ": cannot open");
-
   SysSpec spec;
-  spec.name = path.substr(path.find_last_of('/') + 1);
-  spec.name = spec.name.substr(0, spec.name.find('.'));
+  spec.name = itm_tb::case_name(path);
   itm_tb::CaseSpec& card = spec.card;
   card.class_mix = {1.0, 1.0, 1.0, 1.0};
 
-  std::string text;
-  int number = 0;
-  while (std::getline(file, text)) {
-    ++number;
-    const size_t hash = text.find('#');
-    if (hash != std::string::npos) text.erase(hash);
-    Line line{path + ":" + std::to_string(number), std::istringstream(text)};
-    if (!line.more()) continue;
-    const std::string key = line.word();
-
+  itm_tb::read_case_file(path, [&](itm_tb::CaseLine& line, const std::string& key) {
     if (key == "seed") {
       spec.seed = line.word();
     } else if (key == "build") {
@@ -188,7 +85,7 @@ SysSpec load_sys_case(const std::string& path) {
     } else if (key == "hotspot") {
       card.hotspot = line.probability();
     } else if (key == "size") {
-      parse_sizes(line, card);
+      itm_tb::read_sizes(line, itm_tb::kPacketMin, itm_tb::kPacketMax, "64 to 9,216", card.sizes);
     } else if (key == "classes") {
       for (double& weight : card.class_mix) weight = line.real();
     } else if (key == "outputs") {
@@ -197,7 +94,8 @@ SysSpec load_sys_case(const std::string& path) {
       if (card.output_first < 0 || card.output_last < card.output_first || card.output_last >= kCards)
         line.fail("bad output range");
     } else if (key == "dram") {
-      parse_dram(line, card);
+      if (!itm_tb::read_latency(line, line.word(), card.dram)) line.fail("dram setting is write or read");
+      itm_tb::check_latency(line, card.dram);
     } else if (key == "pages") {
       card.pages = static_cast<int>(line.integer());
       if (card.pages < 1 || card.pages > itm_tb::kBuildPages) line.fail("pages outside the build's");
@@ -221,8 +119,7 @@ SysSpec load_sys_case(const std::string& path) {
     } else {
       line.fail("unknown keyword " + key);
     }
-    if (line.more()) line.fail("extra text");
-  }
+  });
 
   if (spec.seed.empty()) throw std::runtime_error(path + ": no seed");
   if (spec.build.empty()) throw std::runtime_error(path + ": no build");

@@ -4,7 +4,6 @@
 #include "itm_bench.h"
 
 #include <algorithm>
-#include <cinttypes>
 #include <cstdio>
 #include <sstream>
 #include <stdexcept>
@@ -26,7 +25,6 @@ constexpr int kSelectSlack = 8;         // slots after the last enable candidate
 constexpr long kCandidates = 24;        // enable slots tried at most
 constexpr long kQuietSlots = 64;        // slots without progress before the drop counters are read
 constexpr long kCoreResetSlots = 10;    // rst_n low during traffic
-constexpr size_t kErrorLimit = 12;       // errors printed per check
 constexpr long kSnapshotRotation = 256;  // slots in which every VOQ is reported once
 
 // registers
@@ -69,18 +67,6 @@ enum CounterIndex {
   kWritten = 18
 };
 
-std::string hex(uint64_t value) {
-  char text[24];
-  std::snprintf(text, sizeof text, "0x%016" PRIx64, value);
-  return text;
-}
-
-std::string fixed(double value, int digits = 4) {
-  char text[32];
-  std::snprintf(text, sizeof text, "%.*f", digits, value);
-  return text;
-}
-
 tb::CaseSpec background_of(const CaseSpec& spec) {
   tb::CaseSpec background;
   background.seed = spec.seed + "/background";
@@ -100,17 +86,17 @@ tb::CaseSpec background_of(const CaseSpec& spec) {
 Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
     : spec_(spec),
       context_(context),
-      rng_(seed_of(spec.seed)),
+      rng_(tb::seed_hash(spec.seed)),
       pages_(spec.pages > 0 ? spec.pages : kBuildPages),
-      source_(spec, seed_of(spec.seed + "/packets")),
-      dram_(spec, seed_of(spec.seed + "/dram"), spec.dram_base, spec.pages > 0 ? spec.pages : kBuildPages),
+      source_(spec, tb::seed_hash(spec.seed + "/packets")),
+      dram_(spec, tb::seed_hash(spec.seed + "/dram"), spec.dram_base, spec.pages > 0 ? spec.pages : kBuildPages),
       checker_(kCardPort, spec.dram.write_error > 0.0 || spec.dram.read_error > 0.0 || spec.dram.rewrite_error > 0.0),
       background_spec_(background_of(spec)),
-      background_(background_spec_, seed_of(spec.seed + "/background")),
+      background_(background_spec_, tb::seed_hash(spec.seed + "/background")),
       crossbar_(kGrants) {
   xbar_ = tb::XbarConfig(kGrants);
   grant_delay_ = spec.grant_delay;
-  fault_rng_.seed(seed_of(spec.seed + "/faults"));
+  fault_rng_.seed(tb::seed_hash(spec.seed + "/faults"));
 
   // links of the scheduler ports, the card's from the case
   for (int p = 0; p < kPorts; ++p) {
@@ -121,11 +107,12 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
       grant = static_cast<int>(rng_() % (rtt + 1));
       ingress = rtt - grant;
     }
-    grant_links_.emplace_back(grant, seed_of(spec.seed + "/grant/" + std::to_string(p)));
-    ingress_links_.emplace_back(ingress, seed_of(spec.seed + "/ingress/" + std::to_string(p)));
+    grant_links_.emplace_back(grant, tb::seed_hash(spec.seed + "/grant/" + std::to_string(p)));
+    ingress_links_.emplace_back(ingress, tb::seed_hash(spec.seed + "/ingress/" + std::to_string(p)));
     data_lines_.emplace_back(ingress);
     if (p != kCardPort) cards_.emplace_back(p, kGrants, static_cast<uint8_t>(rng_()));
-    egress_.emplace_back(tb::PauseSpec{}, spec.xoff_threshold, seed_of(spec.seed + "/egress/" + std::to_string(p)));
+    egress_.emplace_back(tb::PauseSpec{}, spec.xoff_threshold,
+                         tb::seed_hash(spec.seed + "/egress/" + std::to_string(p)));
   }
 
   // DUT with both resets asserted before the first edge
@@ -239,8 +226,18 @@ void Bench::wait_ready() {
 // scheduler brings the card's link up again after the new marker.
 void Bench::reset_core() {
   figure("core reset at slot", std::to_string(grid_slot_));
+
+  // access waiting for the core, with rst_n asserted one clk edge into its
+  // access phase
+  const std::vector<ResetAccess>& accesses = spec_.core_reset_accesses;
+  if (!accesses.empty()) {
+    apb_.start(accesses[0].write, accesses[0].address, accesses[0].data);
+    while (!(top_->psel && top_->penable) && !stop_) advance();
+    for (const long until = cycle_ + 1; cycle_ < until && !stop_;) advance();
+  }
   top_->rst_n = 0;
   top_->eval();
+  const uint64_t asserted = now_;
   core_in_reset_ = true;
   card_ready_ = false;
   cycle_ = -1;
@@ -281,11 +278,83 @@ void Bench::reset_core() {
   model_packets_ = 0;
 #endif
 
-  run_slots(kCoreResetSlots);
+  const long held_from = grid_slot_;
+  if (!accesses.empty()) core_reset_accesses(asserted);
+  run_slots(held_from + kCoreResetSlots - grid_slot_);
   release_pending_ = true;
   while (core_in_reset_) advance();
+  if (!accesses.empty()) core_release_accesses();
   configure();
   wait_ready();
+
+  // a refused write must not reach the core later
+  for (const ResetAccess& access : accesses) reg_read(access.address);
+}
+
+// Every access while rst_n is low answers pslverr without waiting for the
+// core. The synchronizer shows the reset by the second pclk edge after rst_n
+// falls, so the access cut by it ends by the third.
+void Bench::core_reset_accesses(uint64_t asserted) {
+  const uint64_t period = 2 * spec_.pclk_half;
+  const std::vector<ResetAccess>& accesses = spec_.core_reset_accesses;
+  long wait_max = 0;
+  for (size_t k = 0; k < accesses.size() && !stop_; ++k) {
+    const ResetAccess& access = accesses[k];
+    if (k > 0) apb_.start(access.write, access.address, access.data);
+    while (!apb_.result().done && !stop_) advance();
+    const tb::ApbResult result = apb_.result();
+    const std::string what = (access.write ? "write of " + hex(access.data) + " to " : std::string("read of ")) +
+                             hex(access.address) + (k == 0 ? " waiting at the core reset" : " during the core reset");
+    if (result.timeout) fail("apb", what + " timed out");
+    else if (!result.error) fail("apb", what + " completed without pslverr");
+    if (result.timeout) continue;
+    const long waits = static_cast<long>((result.ready_edge - result.setup_edge) / period) - 1;
+    const long edge = result.ready_edge > asserted ? static_cast<long>((result.ready_edge - asserted) / period) + 1 : 0;
+    if (k == 0) {
+      figure("access cut by the core reset", std::string(result.error ? "pslverr" : "no pslverr") + " on pclk edge " +
+                                                 std::to_string(edge) + " after rst_n fell");
+      if (edge > 3) fail("apb", what + " ended on pclk edge " + std::to_string(edge) + " after rst_n fell");
+    } else {
+      wait_max = std::max(wait_max, waits);
+      if (waits > 0) fail("apb", what + " took " + std::to_string(waits) + " wait states");
+    }
+  }
+  if (accesses.size() > 1)
+    figure("accesses during the core reset", std::to_string(accesses.size() - 1) + ", at most " +
+                                                 std::to_string(wait_max) + " wait states");
+}
+
+// The APB side sees the release on the second pclk edge after it, so the
+// first access is placed on the bus for the cycle that follows. It and a
+// read of every register the refused accesses named must give the reset
+// values that the reference model holds.
+void Bench::core_release_accesses() {
+  for (int rises = 0; rises < 2 && !stop_;) {
+    const bool low = !pclk_;
+    advance();
+    if (low && pclk_) ++rises;
+  }
+  const uint32_t address = spec_.core_reset_accesses[0].address;
+  apb_.start_now(false, address, 0);
+  const long first = cycle_;
+  while (!apb_.result().done && !stop_) advance();
+  const tb::ApbResult result = apb_.result();
+  if (result.error || result.timeout)
+    fail("apb", "read of " + hex(address) + " in the first cycle after the core reset " +
+                    (result.timeout ? "timed out" : "answered with pslverr"));
+  else
+    figure("first access after the core reset", "read of " + hex(address) + " gave " + hex(result.rdata));
+#ifdef LPS_ITM_MODEL
+  const long last = cycle_;
+  const uint32_t value = result.rdata;
+  if (!result.error && !result.timeout)
+    model_call([=](itm::CardModel& model) {
+      model.observe_register(static_cast<uint64_t>(first), static_cast<uint64_t>(last), address, value);
+    });
+#else
+  (void)first;
+#endif
+  for (const ResetAccess& access : spec_.core_reset_accesses) reg_read(access.address);
 }
 
 // A core reset of the scheduler alone. Its image, links and crossbar start
@@ -1307,17 +1376,9 @@ void Bench::model_report() {
 // Results
 // =============================================================================
 
-// Each check prints its first errors, so that one check cannot hide another.
-void Bench::fail(const std::string& check, const std::string& text) {
-  if (std::find(failed_.begin(), failed_.end(), check) == failed_.end()) failed_.push_back(check);
-  const long count = ++errors_[check];
-  if (count <= static_cast<long>(kErrorLimit)) std::printf("  %s: %s\n", check.c_str(), text.c_str());
-  if (count == static_cast<long>(kErrorLimit)) std::printf("  %s: further errors not printed\n", check.c_str());
-}
+void Bench::fail(const std::string& check, const std::string& text) { verdict_.fail(check, text); }
 
-void Bench::figure(const std::string& label, const std::string& value) {
-  std::printf("  %-34s %s\n", (label + ":").c_str(), value.c_str());
-}
+void Bench::figure(const std::string& label, const std::string& value) { print_figure(label, value); }
 
 void Bench::target(const std::string& name, double value, bool minimum, double limit) {
   const bool pass = minimum ? value >= limit : value <= limit;
@@ -1729,9 +1790,9 @@ bool Bench::run() {
   }
 
   finish();
-  const bool pass = failed_.empty();
+  const bool pass = verdict_.failed.empty();
   std::string checks;
-  for (const std::string& check : failed_) checks += (checks.empty() ? "" : ", ") + check;
+  for (const std::string& check : verdict_.failed) checks += (checks.empty() ? "" : ", ") + check;
   std::printf("%s: %s%s\n", spec_.name.c_str(), pass ? "PASS" : "FAIL", pass ? "" : (" (" + checks + ")").c_str());
   return pass;
 }

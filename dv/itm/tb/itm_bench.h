@@ -16,6 +16,7 @@
 
 #include "apb_master.h"
 #include "axi_dram.h"
+#include "bench_report.h"
 #include "case_file.h"
 #include "cell_check.h"
 #include "fabric.h"
@@ -56,6 +57,8 @@ class Bench {
   void reset_both();
   void reset_apb();
   void reset_core();
+  void core_reset_accesses(uint64_t asserted);
+  void core_release_accesses();
   void reset_scheduler();
   void traffic_write(const RegisterWrite& write);
   void wait_ready();
@@ -292,8 +295,7 @@ class Bench {
   } stats_;
 
   // verdict
-  std::vector<std::string> failed_;
-  std::map<std::string, long> errors_;     // per check
+  Verdict verdict_;
   bool stop_ = false;
   bool assert_reported_ = false;
   std::set<std::string> reset_reported_;

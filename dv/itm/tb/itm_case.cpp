@@ -3,10 +3,11 @@
 // =============================================================================
 #include "itm_case.h"
 
-#include <fstream>
 #include <map>
 #include <sstream>
 #include <stdexcept>
+
+#include "case_line.h"
 
 namespace itm_tb {
 
@@ -78,83 +79,13 @@ const std::set<std::string> kTargets = {
 const std::map<std::string, Channel> kChannels = {
     {"aw", kAw}, {"w", kW}, {"b", kB}, {"ar", kAr}, {"r", kR}};
 
-struct Line {
-  std::string where;
-  std::istringstream in;
-
-  [[noreturn]] void fail(const std::string& what) const { throw std::runtime_error(where + ": " + what); }
-
-  std::string word() {
-    std::string text;
-    if (!(in >> text)) fail("missing argument");
-    return text;
-  }
-
-  bool more() {
-    in >> std::ws;
-    return !in.eof();
-  }
-
-  long integer() {
-    const std::string text = word();
-    try {
-      size_t used = 0;
-      const long value = std::stol(text, &used, 0);
-      if (used != text.size()) fail("bad number " + text);
-      return value;
-    } catch (const std::logic_error&) {
-      fail("bad number " + text);
-    }
-  }
-
-  double real() {
-    const std::string text = word();
-    try {
-      size_t used = 0;
-      const double value = std::stod(text, &used);
-      if (used != text.size()) fail("bad number " + text);
-      return value;
-    } catch (const std::logic_error&) {
-      fail("bad number " + text);
-    }
-  }
-
-  double probability() {
-    const double value = real();
-    if (value < 0.0 || value > 1.0) fail("probability out of range");
-    return value;
-  }
-};
-
 }  // namespace
 
-uint64_t seed_of(const std::string& text) {
-  uint64_t hash = 0xCBF29CE484222325ull;
-  for (const unsigned char c : text) {
-    hash ^= c;
-    hash *= 0x100000001B3ull;
-  }
-  return hash;
-}
-
 CaseSpec load_case(const std::string& path) {
-  std::ifstream file(path);
-  if (!file) throw std::runtime_error(path + ": cannot open");
-
   CaseSpec spec;
-  spec.name = path.substr(path.find_last_of('/') + 1);
-  spec.name = spec.name.substr(0, spec.name.find('.'));
+  spec.name = case_name(path);
 
-  std::string text;
-  int number = 0;
-  while (std::getline(file, text)) {
-    ++number;
-    const size_t hash = text.find('#');
-    if (hash != std::string::npos) text.erase(hash);
-    Line line{path + ":" + std::to_string(number), std::istringstream(text)};
-    if (!line.more()) continue;
-    const std::string key = line.word();
-
+  read_case_file(path, [&](CaseLine& line, const std::string& key) {
     if (key == "seed") {
       spec.seed = line.word();
     } else if (key == "build") {
@@ -216,26 +147,7 @@ CaseSpec load_case(const std::string& path) {
     } else if (key == "hotspot") {
       spec.hotspot = line.probability();
     } else if (key == "size") {
-      spec.sizes.clear();
-      while (line.more()) {
-        const std::string size = line.word();
-        if (size == "mix") {
-          spec.sizes.push_back(kSizeMix);
-          continue;
-        }
-        // a range such as 129..256 adds every length in it
-        const size_t dots = size.find("..");
-        Line value{line.where, std::istringstream(dots == std::string::npos ? size : size.substr(0, dots))};
-        const long bytes = value.integer();
-        long upto = bytes;
-        if (dots != std::string::npos) {
-          Line high{line.where, std::istringstream(size.substr(dots + 2))};
-          upto = high.integer();
-        }
-        if (bytes < 1 || upto > 16383 || upto < bytes) line.fail("size outside 1 to 16,383");
-        for (long length = bytes; length <= upto; ++length) spec.sizes.push_back(static_cast<int>(length));
-      }
-      if (spec.sizes.empty()) line.fail("no size");
+      read_sizes(line, 1, 16383, "1 to 16,383", spec.sizes);
     } else if (key == "classes") {
       for (double& weight : spec.class_mix) weight = line.real();
     } else if (key == "outputs") {
@@ -255,17 +167,7 @@ CaseSpec load_case(const std::string& path) {
       spec.short_rate = line.probability();
     } else if (key == "dram") {
       const std::string what = line.word();
-      if (what == "write") {
-        spec.dram.write_min = static_cast<int>(line.integer());
-        spec.dram.write_max = static_cast<int>(line.integer());
-      } else if (what == "read") {
-        spec.dram.read_min = static_cast<int>(line.integer());
-        spec.dram.read_max = static_cast<int>(line.integer());
-        if (line.more()) {
-          spec.dram.read_tail = line.probability();
-          spec.dram.read_tail_extra = static_cast<int>(line.integer());
-        }
-      } else if (what == "stall") {
+      if (what == "stall") {
         const std::string name = line.word();
         const auto channel = kChannels.find(name);
         if (channel == kChannels.end()) line.fail("unknown channel " + name);
@@ -276,12 +178,10 @@ CaseSpec load_case(const std::string& path) {
         else if (kind == "read") spec.dram.read_error = line.probability();
         else if (kind == "rewrite") spec.dram.rewrite_error = line.probability();
         else line.fail("error is write, read or rewrite");
-      } else {
+      } else if (!read_latency(line, what, spec.dram)) {
         line.fail("unknown dram setting " + what);
       }
-      if (spec.dram.write_min < 1 || spec.dram.write_max < spec.dram.write_min || spec.dram.read_min < 1 ||
-          spec.dram.read_max < spec.dram.read_min)
-        line.fail("bad latency range");
+      check_latency(line, spec.dram);
     } else if (key == "pages") {
       spec.pages = static_cast<int>(line.integer());
     } else if (key == "base") {
@@ -308,7 +208,7 @@ CaseSpec load_case(const std::string& path) {
       } else if (name == "CTRL") {
         write.address = 0x004;
       } else {
-        Line value{line.where, std::istringstream(name)};
+        CaseLine value{line.where, std::istringstream(name)};
         write.address = static_cast<uint32_t>(value.integer());
       }
       write.data = static_cast<uint32_t>(line.integer());
@@ -328,6 +228,28 @@ CaseSpec load_case(const std::string& path) {
       } else {
         line.fail("reset is apb, core or scheduler");
       }
+    } else if (key == "inreset") {
+      ResetAccess access;
+      const std::string kind = line.word();
+      if (kind != "read" && kind != "write") line.fail("inreset is read or write");
+      access.write = kind == "write";
+      const std::string name = line.word();
+      if (access.write) {
+        const auto entry = kTrafficWritable.find(name);
+        if (entry == kTrafficWritable.end() || name == "IRQ_STATUS")
+          line.fail("register " + name + " is not written during a core reset");
+        access.address = entry->second;
+        access.data = static_cast<uint32_t>(line.integer());
+      } else if (kReadable.count(name)) {
+        access.address = kReadable.at(name);
+      } else if (kTrafficWritable.count(name)) {
+        access.address = kTrafficWritable.at(name);
+      } else if (kRegisters.count(name)) {
+        access.address = kRegisters.at(name);
+      } else {
+        line.fail("register " + name + " is not read during a core reset");
+      }
+      spec.core_reset_accesses.push_back(access);
     } else if (key == "early") {
       spec.early_packets = line.integer();
       if (spec.early_packets < 1) line.fail("early packets below 1");
@@ -376,8 +298,7 @@ CaseSpec load_case(const std::string& path) {
     } else {
       line.fail("unknown keyword " + key);
     }
-    if (line.more()) line.fail("extra text");
-  }
+  });
 
   if (spec.seed.empty()) throw std::runtime_error(path + ": no seed");
   if (spec.build.empty()) throw std::runtime_error(path + ": no build");
@@ -387,6 +308,15 @@ CaseSpec load_case(const std::string& path) {
     const int rtt = spec.grant_link + 1 + delay + spec.ingress_link;
     if (rtt > spec.rtt)
       throw std::runtime_error(path + ": card RTT " + std::to_string(rtt) + " above R = " + std::to_string(spec.rtt));
+  }
+  // Every inreset register is read again before the card is configured, and
+  // the reference model takes the configured values from reset.
+  if (!spec.core_reset_accesses.empty() && spec.core_reset_at < 0)
+    throw std::runtime_error(path + ": inreset without a core reset");
+  for (const ResetAccess& access : spec.core_reset_accesses) {
+    bool configured = access.address == 0x00C || (access.address >= 0x018 && access.address <= 0x020);
+    for (const RegisterWrite& write : spec.writes) configured |= access.address == write.address;
+    if (configured) throw std::runtime_error(path + ": inreset register written when the card is configured");
   }
   bool idle_class = false;
   for (const double weight : spec.class_mix) idle_class |= weight == 0.0;

@@ -93,6 +93,13 @@ struct RegisterWrite {
   uint32_t data = 0;
 };
 
+// APB access made while the core reset alone is held
+struct ResetAccess {
+  bool write = false;
+  uint32_t address = 0;
+  uint32_t data = 0;
+};
+
 struct CaseSpec {
   std::string name;
   std::string seed;
@@ -132,6 +139,7 @@ struct CaseSpec {
   long apb_reset_at = -1;         // traffic slot of an APB reset alone
   long core_reset_at = -1;        // traffic slot of a core reset alone
   int core_reset_delay = 0;       // GRANT_DELAY after the core reset, 0 to keep it
+  std::vector<ResetAccess> core_reset_accesses;  // the first is on the bus when rst_n falls
   long scheduler_reset_at = -1;   // traffic slot of a scheduler core reset
   long early_packets = 0;         // packets offered from CTRL.enable on, before STATUS.ready
   long slots = 2000;
@@ -148,6 +156,5 @@ struct CaseSpec {
 };
 
 CaseSpec load_case(const std::string& path);
-uint64_t seed_of(const std::string& text);
 
 }  // namespace itm_tb
