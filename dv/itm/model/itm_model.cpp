@@ -21,6 +21,7 @@ constexpr uint64_t kCountSlack = 16;   // cycles from an event to its counter
 constexpr int      kVoqSpace   = 256;  // 64 outputs x 4 classes
 constexpr int      kSeqMask    = 0xFFFF;
 constexpr uint64_t kKeepSlots  = 64;   // predictions kept for late observations
+constexpr uint64_t kHeldSlots  = 1024; // longest wait behind a full write buffer
 constexpr uint64_t kFlushSlack = 64;   // slots for packets in progress and writes
 constexpr size_t   kErrorsKept  = 10000;
 constexpr uint64_t kRowsKept    = 64;   // delay line rows
@@ -266,12 +267,13 @@ struct CardModel::Impl {
     lps::GrantWord word;
   };
 
-  struct Event { uint64_t earliest; uint64_t latest; };
+  // held: the event can wait behind a cell held for room in the write buffer
+  struct Event { uint64_t earliest; uint64_t latest; bool held = false; };
 
   struct RegisterRead { uint64_t first; uint64_t last; uint32_t address; uint32_t value; };
 
   // signed change of a per-VOQ count within a window of cycles
-  struct Delta { uint64_t earliest; uint64_t latest; int amount; };
+  struct Delta { uint64_t earliest; uint64_t latest; int amount; bool held = false; };
 
   // BUCKET as written, taking effect in slots first to last
   struct BucketSetting { uint64_t first; uint64_t last; int rate; int depth; };
@@ -1312,8 +1314,8 @@ struct CardModel::Impl {
     state.open_latest = first_byte.second;
     if (state.opened % kPageCells == 0) {
       ++pages_taken;
-      take_events.push_back({earliest, latest});
-      page_delta[voq].push_back({earliest, latest + kCountSlack, 1});
+      take_events.push_back({earliest, latest, true});
+      page_delta[voq].push_back({earliest, latest + kCountSlack, 1, true});
     }
     ++state.opened;
   }
@@ -1377,7 +1379,7 @@ struct CardModel::Impl {
       break;
     }
     int unused = ceil_div(packet.length, kSegDataMax) - static_cast<int>(state.opened - opened_before);
-    if (unused) claim_delta[voq].push_back({packet.end_cycle, packet.end_cycle + kCountSlack, -unused});
+    if (unused) claim_delta[voq].push_back({packet.end_cycle, packet.end_cycle + kCountSlack, -unused, true});
     try_match(voq);
   }
 
@@ -1637,6 +1639,19 @@ struct CardModel::Impl {
     return blocked;
   }
 
+  // Latest cycle of an effect of a beat taken by the given cycle. While the
+  // write buffer can be full the beat waits behind the cell ahead of it,
+  // which enters the buffer in the first slot that ends with room. The walk
+  // stops at until, beyond which the caller needs no answer.
+  uint64_t held_latest(uint64_t latest, uint64_t until) const {
+    uint64_t slot = slot_of(latest);
+    if (until < latest || slot + kHeldSlots < slot_of(until)) return latest;
+    uint64_t end = slot;
+    while (end * kPhases <= until && blocked_slots(end, end)) ++end;
+    if (end == slot) return latest;
+    return std::max(latest, (end + 1) * kPhases + kCountSlack);
+  }
+
   // A cell open past its flush timeout, counted from the latest slot its
   // first byte can have been packed in, is queued within 32 slots and then
   // waits for a token. Every token that comes in while it waits goes to an
@@ -1651,7 +1666,7 @@ struct CardModel::Impl {
       PackVoq& state = pack_voq[voq];
       if (!state.open || state.stale || !state.writes.empty()) continue;
       uint64_t timeout = values_in(0x010, state.open_cycle, next_cycle).back();
-      uint64_t queued = slot_of(state.open_latest) + timeout + 32;
+      uint64_t queued = slot_of(held_latest(state.open_latest, next_cycle)) + timeout + 32;
       if (now <= queued + kFlushSlack) continue;
       long others = writes.end() - std::lower_bound(writes.begin(), writes.end(), queued * kPhases,
                                                     [](const WriteRec& rec, uint64_t at) { return rec.cycle < at; });
@@ -1838,7 +1853,8 @@ struct CardModel::Impl {
     long low = 0;
     long high = 0;
     for (const Delta& delta : deltas) {
-      if (delta.latest < first) {
+      uint64_t latest = delta.held ? held_latest(delta.latest, last) : delta.latest;
+      if (latest < first) {
         low += delta.amount;
         high += delta.amount;
       } else if (delta.earliest <= last) {
@@ -1940,7 +1956,7 @@ struct CardModel::Impl {
     long free_high = s.dram_pages;
     for (const Event& event : take_events) {
       if (event.earliest <= last) --free_low;
-      if (event.latest < first) --free_high;
+      if ((event.held ? held_latest(event.latest, last) : event.latest) < first) --free_high;
     }
     for (uint64_t slot : page_returns) {
       if ((slot + 1) * kPhases < first) ++free_low;

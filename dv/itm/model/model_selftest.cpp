@@ -1259,6 +1259,34 @@ void test_continuation_age() {
   check(!tail_swept_early(30), "tail cell swept 5 slots after its first byte");
 }
 
+// VOQ_PAGES of VOQ 8 read in slot 62, well after the page take of a packet
+// that ends in cycle 401. Eight full cells of VOQ 4 go to DRAM ahead of it,
+// and without their write responses the write buffer stays full.
+bool page_take_held(bool answered) {
+  Settings settings = iq8_settings();
+  Bench bench(settings);
+  bench.model.enable(2);
+  bench.model.observe_write(100, 110, 0x034, 8);
+  std::vector<uint8_t> ahead = bytes_of(236 * settings.write_cells, 80);
+  std::vector<uint8_t> held = bytes_of(100, 81);
+  bench.model.packet(make_packet(200, 1, 0, ahead));
+  bench.model.packet(make_packet(400, 2, 0, held));
+  for (int index = 0; index < settings.write_cells; ++index) {
+    Cell cell = full_cell(1, 0, index, ahead, 236 * index, index == 0, index == settings.write_cells - 1);
+    uint64_t cycle = 240 + 8 * static_cast<uint64_t>(index);
+    bench.model.write(cycle, settings.dram_base + 256 * static_cast<uint64_t>(index), cell.data());
+    if (answered) bench.model.write_response(cycle + 20, false);
+  }
+  bench.run_to(600);
+  ReadPrediction pages = bench.model.predict_read(496, 506, 0x040);
+  return pages.mapped && pages.allows(0) && pages.allows(1);
+}
+
+void test_held_page_take() {
+  check(page_take_held(false), "page take held behind a full write buffer");
+  check(!page_take_held(true), "page take exact with room in the write buffer");
+}
+
 // IRQ_STATUS clears and VOQ_SEL writes as seen by reads
 void test_irq_and_select_writes() {
   Settings settings = iq8_settings();
@@ -1680,6 +1708,7 @@ int main() {
   test_admission_write();
   test_flush_write();
   test_continuation_age();
+  test_held_page_take();
   test_irq_and_select_writes();
   test_closed_loop(iq8_settings(), "loop iq8", 1);
   test_closed_loop(cioq8_settings(), "loop cioq8", 2);

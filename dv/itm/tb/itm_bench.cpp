@@ -375,8 +375,82 @@ void Bench::reset_scheduler() {
 // Registers written during traffic. The testbench's own copies of
 // LOCK_LOSS, IRQ_ENABLE and the interrupt events follow the write.
 void Bench::traffic_write(const RegisterWrite& write) {
+  const Lock lock_before = lock_;
+  const long losses_before = stats_.lock_losses;
+  const long received_before = grants_in_.empty() ? -1 : grants_in_.back().slot;
+  const int loss_before = lock_loss_;
+#ifdef LPS_ITM_MODEL
+  const bool model_ready = model_on() && !model_logging_ && candidates_.size() == 1;
+  const uint32_t model_losses_before = model_ready ? candidates_[0].model->counter(itm::CNT_LOCK_LOST) : 0;
+#endif
   reg_write(write.address, write.data);
   if (write.address == kLockLoss) lock_loss_ = static_cast<int>(write.data & 0xFF);
+
+  // LOCK_LOSS write during traffic
+  // Either value may count a sequence error from the first cycle of the
+  // access, so every switch point is replayed and the outcome the reference
+  // model settled on is kept.
+  if (write.address == kLockLoss && lock_loss_ != loss_before) {
+    size_t access_end = 0;
+    auto replay = [&](size_t switch_at, std::vector<bool>& accepted, Lock& lock, long& losses) {
+      const Lock lock_now = lock_;
+      const long losses_now = stats_.lock_losses;
+      const int loss_now = lock_loss_;
+      lock_ = lock_before;
+      stats_.lock_losses = losses_before;
+      accepted.clear();
+      size_t index = 0;
+      for (const GrantIn& entry : grants_in_) {
+        if (entry.slot <= received_before) continue;
+        lock_loss_ = index < switch_at ? loss_before : loss_now;
+        accepted.push_back(receive(entry.slot, entry.valid, entry.word));
+        ++index;
+      }
+      lock = lock_;
+      losses = stats_.lock_losses;
+      lock_ = lock_now;
+      stats_.lock_losses = losses_now;
+      lock_loss_ = loss_now;
+    };
+    for (const GrantIn& entry : grants_in_) access_end += entry.slot > received_before;
+
+    std::vector<bool> first_accepted;
+    Lock first_lock;
+    long first_losses = 0;
+    replay(0, first_accepted, first_lock, first_losses);
+    bool ambiguous = false;
+    for (size_t switch_at = 1; switch_at <= access_end; ++switch_at) {
+      std::vector<bool> accepted;
+      Lock lock;
+      long losses = 0;
+      replay(switch_at, accepted, lock, losses);
+      ambiguous |= accepted != first_accepted || lock.locked != first_lock.locked || losses != first_losses;
+    }
+
+#ifdef LPS_ITM_MODEL
+    if (ambiguous && model_ready) {
+      itm::CardModel& model = *candidates_[0].model;
+      const uint64_t settled = static_cast<uint64_t>(grants_in_.back().slot + 3) * kPhases;
+      for (int k = 0; k < 8 && !stop_ && (model.processed_cycle() < settled || model.branches() > 1); ++k)
+        run_slots(1);
+      const long model_losses = static_cast<long>(model.counter(itm::CNT_LOCK_LOST) - model_losses_before);
+      for (size_t switch_at = 0; switch_at <= access_end; ++switch_at) {
+        std::vector<bool> accepted;
+        Lock lock;
+        long losses = 0;
+        replay(switch_at, accepted, lock, losses);
+        if (lock.locked != model.locked() || losses - losses_before != model_losses) continue;
+        size_t index = 0;
+        for (GrantIn& entry : grants_in_)
+          if (entry.slot > received_before) entry.accepted = accepted[index++];
+        lock_ = lock;
+        stats_.lock_losses = losses;
+        break;
+      }
+    }
+#endif
+    (void)ambiguous;
+  }
   if (write.address == kIrqEnable) irq_enable_ = write.data & kIrqBits;
   if (write.address == kIrqStatus) {
     if (write.data & 1) irq_base_.write_errors = dram_.write_errors();
