@@ -132,14 +132,13 @@ on all 8 cores in 19.0 minutes and 76 CPU minutes, while four layout runs of
 two threads each shared the machine. The release tree has not been timed on
 2 cores.
 
-With the ingress traffic manager added, the whole `.ci/run` from a clean
-clone with an empty HOME took 37.5 minutes and 120 CPU minutes on the 8-core
-machine, while a synthesis and a layout run of two threads each shared it.
-That run failed only on one ITM mutant row whose line had been rewritten
-(row 58), which was then replaced (row 85, killed). The ITM targets add
-about 44 CPU minutes, 27 of them in the ITM mutant rows, so the 30-minute aim
-on 8 cores is missed on a loaded machine, and a 2-core run, not timed, is
-expected at about 65 minutes.
+With the ingress traffic manager added, the whole `.ci/run` of commit
+d974c84 from a clean clone with an empty HOME, pinned to 2 cores
+(`taskset -c 0,1`) that no other process of the machine used, passed in
+69.1 minutes and 136 CPU minutes (user and system), so the 60-minute aim on
+2 cores is missed by 9 minutes. The mutant rows took 43 of those CPU minutes,
+the 30 ITM rows 16 of them. The later additions to the test list are
+measured by the 8-core run of the final tree below.
 
 The CPU time (user and system) of each target is listed in the following
 table. Each target was run with `JOBS=1` from a clean clone with an empty
@@ -230,10 +229,10 @@ The implementation figures below were measured on the shipped builds at
 | IQ64 cells, flops and macros, release RTL | `make synth-iq64` | 1,555,622 cells, 123,225 flops, 113 macros |
 | IQ64 worst setup slack, slow corner, before placement | `make synth-iq64` | 695 ps, total negative slack 0 |
 | IQ64 worst hold slack, ideal clocks, before placement | `make synth-iq64` | -38 ps |
-| CIOQ2 cells, flops and macros, RTL of commit 0a422ce | `make synth-cioq2` | 2,507,254 cells, 167,430 flops, 132 macros |
+| CIOQ2 cells, flops and macros, release RTL | `make synth-cioq2` | 2,504,115 cells, 167,431 flops, 132 macros |
 | CIOQ2 worst setup slack, slow corner, before placement | `make synth-cioq2` | 695 ps, total negative slack 0 |
 | CIOQ2 worst hold slack, ideal clocks, before placement | `make synth-cioq2` | -31 ps |
-| Units laid out at the WC and BC corners, every net routed, no DRC violation, no negative setup or hold slack | `make pnr-NAME` | 8 runs: `link_rx` and `voq_bank` (its fakeregfile_128x64 placed and routed) at full size, `match_iq8`, `match_cioq8`, `req_iq8`, `req_cioq8`, `credit_iq8` and `csr_iq8` at 8 ports. Smallest setup slack 42 ps (`req_iq8`, WC), smallest hold slack 10 ps (`match_cioq8`, BC) |
+| Units laid out at the WC and BC corners, every net routed, no DRC violation, no negative setup or hold slack, minimum port delay 32 ps | `make pnr`, `make pnr-NAME` | 10 runs: `link_rx` and `voq_bank` (its fakeregfile_128x64 placed and routed) at full size, `align_iq8` (two fakeregfile_64x64 and one fakeram7_128x64), `grant_tx_cioq8`, `credit_iq8`, `req_iq8`, `req_cioq8`, `match_iq8`, `match_cioq8` and `csr_iq8` at 8 ports. Smallest setup slack 44 ps (`req_iq8`, WC), smallest hold slack 7 ps (`align_iq8`, BC) |
 | CIOQ2 lps_credit alone, worst setup slack with 625 ps of input delay | `make synth-credit_cioq2` | 453 ps, 337,644 cells |
 | Full grant and accept iteration of 64 x 64 ports | `make synth-slice`, slow corner, before placement | 1,327 ps against 2,083 ps, grant half 794 ps |
 | iq8 netlist with its RAMs as 15 ASAP7 fake macros, release RTL | `make gls-synth` | 87,529 cells |
@@ -268,8 +267,7 @@ loss, duplication or corruption of cells or a hang.
 | Item | Reason |
 |---|---|
 | The 64-port builds are timed before placement only | They are far above the size that the layout flow takes in one run, so `make pnr` lays out the units at full size or at 8 ports (`syn/README.rst`). The hold slack of -31 ps of `make synth` uses ideal clocks and is repaired at clock-tree synthesis in the unit layouts |
-| `make pnr` has not passed as a whole | `align` (the fakeregfile_64x64 and fakeram7_128x64 macros), `grant_tx` and `credit_cioq8` did not finish detailed routing in two attempts. All three were globally routed with no negative setup slack (182 ps, 16 ps and not reported). The second attempt of `align` reached 90% of the first detailed routing pass with 3,002 open violations at 14.2 GB of router memory. `voq_image_iq8` has not been run. The figures are in `syn/README.rst`, section 9 |
-| The CIOQ2 build was synthesized on the RTL before the register-block changes | The port registers read in phase 4, the type parameters and the clock ports of the assertions came after the CIOQ2 run started. The IQ64 build was synthesized again on the release RTL |
+| `make pnr` has not run through its whole list in one run | Every unit of the list has a passing layout of its own with the 32 ps minimum port delay, but both attempts at one run were stopped for machine time. `credit_cioq8` did not finish detailed routing in two attempts and `voq_image_iq8` has not been laid out, so both are left out of the list. The full-size `align` and `grant_tx` did not route and are laid out at 8 ports. The figures are in `syn/README.rst`, section 9 |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | The gate-level case runs on the iq8 netlist only | cioq8 and the 64-port builds have not been run on a netlist, and both netlist simulations use zero delays (`dv/gls/README.rst`) |
 
@@ -332,10 +330,9 @@ The features of the card and their state are listed in the following table.
 | Byte packing into open cells with segment headers, full and early closes, close-rate bucket, flush sweep | Built |
 | Page lists in a link RAM, free list built at enable, tail, fetch and head pointers, arrival record queue | Built |
 | AXI4 master with a write buffer, one burst per cell, in-order responses and error handling | Built |
-| Grant delay line of 4 to 48 slots, lock on a marker, sequence check after lock, loss of lock with a 256-slot withhold | Built |
+| Grant delay line of 4 to 48 slots, lock on a marker, sequence check after lock, no grants taken while unlocked, loss of lock with a 256-slot withhold | Built |
 | Fetch on grant receipt, head cache, departure as cell, late, phantom or read error with header checks | Built |
-| APB4 registers with the clock-domain handshake, VOQ status window, 18 counters, interrupt | Built |
-| Per-class packet and byte counters, register writes during traffic beyond the bucket | Not built |
+| APB4 registers with the clock-domain handshake, VOQ status window, 19 counters, packet and byte counters per class, interrupt, register writes during traffic | Built |
 
 ## ITM measured results
 
@@ -357,7 +354,7 @@ slot-level model. They are listed in the following table.
 | Null cells other than phantoms at *D* = 4 and 48 | none | `itm_delay4_p8`, `itm_delay48_p8` | 0 |
 | Two grants to one VOQ in one word | first and second cell | `itm_double_grant_c8` | 1,075 words, 0 late, 0 phantom |
 
-The ITM cases, 34 on each 8-output build and 2 on each shipped build, also
+The ITM cases, 57 on itm_iq8, 59 on itm_cioq8 and 2 on each shipped build, also
 check that no admitted packet is lost, duplicated, reordered or corrupted,
 that every drop is one the admission rule makes, and the DRAM, link and
 register behaviour of the specification. The cases are described in
@@ -369,10 +366,12 @@ The verification items of the card are listed in the following table.
 
 | Item | Where | State |
 |---|---|---|
-| Reference model of the card, written from the specification only | `dv/itm/model` | Runs in every ITM case, self-test in `test-itm-model` |
-| Top-level testbench with a paced packet source, an AXI4 DRAM model with latency tails and errors, the scheduler's slot-level model on the grant side and an egress checker | `dv/itm/tb`, `dv/tests/cases/itm_*` | In `make test` |
+| Reference model of the card, written from the specification only, predicting every ingress word, cell, drop, close and APB read, with register writes during traffic | `dv/itm/model` | Runs in every ITM case, self-test in `test-itm-model` |
+| Top-level testbench with a paced packet source, an AXI4 DRAM model with latency tails and errors, the scheduler's slot-level model on the grant side, link faults in both directions and an egress checker | `dv/itm/tb`, `dv/tests/cases/itm_*` | In `make test`. 57 cases on itm_iq8, 59 on itm_cioq8 and 2 on each shipped build |
+| System testbench: the scheduler RTL in its iq8 and cioq8 configurations with one card RTL per port, a crossbar and an egress checker per output | `dv/itm/sys`, `dv/tests/cases/sys_*` | In `make test`. 6 cases on each build |
 | Packer and queue manager testbenches with their own implementations | `dv/itm/unit` | In `make test` |
-| Page ownership proof and cell order runs | `dv/formal/itm` | In `make formal` |
+| Page ownership proof, departure order proof for one grant per word, bounded cell order runs | `dv/formal/itm` | In `make formal` |
+| Line, branch and cover-point coverage of the ITM RTL from the cases of both 8-output builds | `dv/coverage` | In `make coverage` |
 | Murphi model of the card side of the link | `dv/protocol/itm_link.m` | `make model`, outside CI |
 | Mutant table of 30 deliberate test bugs in the ITM units, run against the packer and queue manager testbenches and the itm_iq8 cases | `dv/mutants` | In `make test`. 26 killed, 2 proved equivalent by eqy, 2 waived (M59, M65) |
 
@@ -382,11 +381,10 @@ The following items are open. Each line gives the reason.
 
 | Item | Reason |
 |---|---|
-| 480 MHz is not met | `make synth-itm_iq` on the RTL before the admission and end-event pipelining gave 772,950 cells, 84,407 flops, 41 macros and a worst setup slack of -611 ps at the slow corner, on the path from the receiver's beat register through the packer's end count into the queue manager's cell claims. The result on the current RTL is in `syn/README.rst`, section 10 |
-| ITM-CIOQ2 has not been synthesized | The first attempt was stopped to run ITM-IQ again on the pipelined RTL |
-| The input is held back with fewer than `wbuf_cells` writes open at full beat rate | Known failures `itm_holdback_1500_p8`, `itm_holdback_small_p8` and `itm_holdback_1500_c8` (283 to 662 cycles). In those cycles the write buffer is full with cells not yet issued on AW. At 100 Gb/s no case holds the input back |
-| FLUSH_TIMEOUT within 32 slots of 65,535 can leave a cell open | The 16-bit age of an open cell wraps between two sweep visits (design review, row 11) |
-| The cell order proofs are bounded | `formal-itm-order` checks 21 to 30 cycles with abc bmc3, which reaches only the first page and the first slot with two grants. Page ownership is proved by k-induction at depth 12. Longer order runs are in the Verilator harness only (`dv/formal/itm/README.rst`) |
+| 480 MHz is met before placement only with 40 ps of slack, on older RTL | `make synth-itm_iq` on the RTL of commit 8a988f8 gave a worst setup slack of 40 ps at the slow corner, on the admission path from the queue manager's alpha register to its page reservation and on to the close-rate bucket (`syn/README.rst`, section 10). The RTL has changed since, and no placement was run. A registered admission decision in the receiver cuts this path, at the cost of one more input cycle for every packet of three beats or more, and was not taken |
+| ITM-CIOQ2 has not been timed on the current RTL | See `syn/README.rst`, section 10 |
+| One seed-sweep case fails on its target | Known failure `itm_read_limit_sweep2_c8`: the traffic of that seed opens at most 62 reads against the 64 its target asks for |
+| The cell order proof of the queue manager and of two grants per word is bounded | `formal-itm-order` checks the queue manager's order for 23 cycles and two grants per word for 21 cycles, which reach only the first page of a VOQ. The induction proof of two grants per word (`make formal-itm-long`, 12 minutes) passes but is outside CI. Longer order runs are in the Verilator harness only (`dv/formal/itm/README.rst`) |
 | Two ITM mutant rows are waived | M59 (a reset value overwritten at every start beat) and M65 (a delay line row written in the other phases of its slot) survive their tests and are waived with their reasons in `dv/mutants/known.tsv`. No proof was run for either |
-| A card accepts grant words while it is not locked | Grants reach an unlocked card only from a scheduler whose link is still up, which the 256-slot withhold rules out after a loss of lock. A card enabled again with another *D* while the scheduler still has its link up would send cells off their configuration |
-| Not yet built or run | Per-class packet and byte counters, register writes during traffic other than BUCKET, a system case of the scheduler RTL with one card RTL per port, ITM coverage in `make coverage`, and cases on outputs 8 to 63 of the shipped builds (the testbench's scheduler model has 8 ports) |
+| The reference model takes the write buffer as full from the writes open on AXI | A cell in the buffer whose write has not started on AXI is not seen, so a long AW or W stall could let a held beat fall outside the model's window. No case makes such a stall |
+| Not yet built or run | Cases on outputs 8 to 63 of the shipped builds (the testbench's scheduler model has 8 ports), layout and gate-level runs of the card |
