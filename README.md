@@ -381,8 +381,7 @@ The following items are open. Each line gives the reason.
 
 | Item | Reason |
 |---|---|
-| 480 MHz is met before placement only with 40 ps of slack, on older RTL | `make synth-itm_iq` on the RTL of commit 8a988f8 gave a worst setup slack of 40 ps at the slow corner, on the admission path from the queue manager's alpha register to its page reservation and on to the close-rate bucket (`syn/README.rst`, section 10). The RTL has changed since, and no placement was run. A registered admission decision in the receiver cuts this path, at the cost of one more input cycle for every packet of three beats or more, and was not taken |
-| ITM-CIOQ2 has not been timed on the current RTL | See `syn/README.rst`, section 10 |
+| 480 MHz is not shown on the current RTL | On the RTL of commit 8a988f8, `make synth-itm_iq` gave a worst setup slack of 40 ps and `make synth-itm_cioq2` -135 ps at the slow corner before placement (`syn/README.rst`, section 10). ITM-IQ runs from the queue manager's alpha register through the admission decision to its page reservation and the close-rate bucket, ITM-CIOQ2 from the packer's end event to the queue manager's page registers. The queue manager has since been split and its page chaining moved a cycle later, and neither build has been synthesized on that RTL. A registered admission decision in the receiver shortens the ITM-IQ path, at the cost of one more input cycle for every packet of three beats or more, and was not taken. No placement was run |
 | One seed-sweep case fails on its target | Known failure `itm_read_limit_sweep2_c8`: the traffic of that seed opens at most 62 reads against the 64 its target asks for |
 | The cell order proof of the queue manager and of two grants per word is bounded | `formal-itm-order` checks the queue manager's order for 23 cycles and two grants per word for 21 cycles, which reach only the first page of a VOQ. The induction proof of two grants per word (`make formal-itm-long`, 12 minutes) passes but is outside CI. Longer order runs are in the Verilator harness only (`dv/formal/itm/README.rst`) |
 | Two ITM mutant rows are waived | M59 (a reset value overwritten at every start beat) and M65 (a delay line row written in the other phases of its slot) survive their tests and are waived with their reasons in `dv/mutants/known.tsv`. No proof was run for either |
