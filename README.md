@@ -92,11 +92,12 @@ The make targets are listed in the following table. `synth`, `pnr`, `gls`,
 |---|---|
 | `lint` | Verible format check of every RTL file with the settings in `rtl/lps_format.flags`, then Verilator `-Wall` with the waivers of `rtl/lps_lint.vlt` and slang on the shipped builds of both blocks |
 | `elab` | slang undriven checks, then Yosys elaboration with latch, loop and driver checks, on the shipped builds of both blocks |
-| `test` | Unit tests (CRC, RAM wrappers on their own models and on the fake-macro models, register block, link receiver, VOQ image, matching engine, ITM packer and queue manager), the self-tests of both reference models, the top-level cases of every build of both blocks and the mutants |
+| `test` | Unit tests (CRC, RAM wrappers on their own models and on the fake-macro models, register block, link receiver, VOQ image, matching engine, ITM packer and queue manager), the self-tests of both reference models, the top-level cases of every build of both blocks, the system cases of the scheduler with ITM cards and the mutants |
 | `test-top-BUILD` | The top-level cases of one scheduler build (iq8, cioq8, iq64, cioq2) |
 | `test-itm-top-BUILD` | The top-level cases of one ITM build (itm_iq8, itm_cioq8, itm_iq, itm_cioq2) |
-| `coverage` | Line, branch and cover-point coverage of the iq8 and cioq8 cases and the unit testbenches (`dv/coverage/README.rst`) |
-| `formal` | SymbiYosys proofs of one-to-one matching, count safety and the service bound at 4 ports and 2 classes, the ITM page ownership proof and cell order runs, and the same properties as concurrent SVA in Verilator (`dv/formal/README.rst`, `dv/formal/itm/README.rst`) |
+| `test-itm-sys-BUILD` | The system cases of the 8-port scheduler with one ITM card per port (iq8, cioq8, `dv/itm/sys/README.rst`) |
+| `coverage` | Line, branch and cover-point coverage of the iq8 and cioq8 cases and the unit testbenches, and apart from it of the ITM RTL from the itm_iq8 and itm_cioq8 cases (`coverage-itm`, `dv/coverage/README.rst`) |
+| `formal` | SymbiYosys proofs of one-to-one matching, count safety and the service bound at 4 ports and 2 classes, the ITM page ownership proof, the ITM departure order proof of one grant per word and the bounded cell order runs, and the same properties as concurrent SVA in Verilator (`dv/formal/README.rst`, `dv/formal/itm/README.rst`) |
 | `mutants` | Every row of the mutant table |
 | `eqy-mutants` | The eqy proofs of the equivalent mutant rows in the 8-port configurations |
 | `model` | The Murphi models of the control link, the image pipeline and the card side of the link (needs Rumur, `apt-get install rumur`) |
@@ -381,7 +382,7 @@ The following items are open. Each line gives the reason.
 
 | Item | Reason |
 |---|---|
-| 480 MHz is not shown on the current RTL | On the RTL of commit 8a988f8, `make synth-itm_iq` gave a worst setup slack of 40 ps and `make synth-itm_cioq2` -135 ps at the slow corner before placement (`syn/README.rst`, section 10). ITM-IQ runs from the queue manager's alpha register through the admission decision to its page reservation and the close-rate bucket, ITM-CIOQ2 from the packer's end event to the queue manager's page registers. The queue manager has since been split and its page chaining moved a cycle later, and neither build has been synthesized on that RTL. A registered admission decision in the receiver shortens the ITM-IQ path, at the cost of one more input cycle for every packet of three beats or more, and was not taken. No placement was run |
+| ITM-CIOQ2 misses 480 MHz, and ITM-IQ meets it with 29 ps before placement | `make synth-itm_iq` on the current RTL (commit 8826baf) gave a worst setup slack of 29 ps at the slow corner before placement, from the queue manager's page-take register to the address of the packer's cell RAM. `make synth-itm_cioq2` on the RTL of commit 8a988f8, before the queue manager was split, gave -135 ps from the packer's end event to the queue manager's page registers, and has not been run on the current RTL. No placement was run (`syn/README.rst`, section 10). A registered admission decision in the receiver shortens the admission path, at the cost of one more input cycle for every packet of three beats or more, and was not taken |
 | One seed-sweep case fails on its target | Known failure `itm_read_limit_sweep2_c8`: the traffic of that seed opens at most 62 reads against the 64 its target asks for |
 | The cell order proof of the queue manager and of two grants per word is bounded | `formal-itm-order` checks the queue manager's order for 23 cycles and two grants per word for 21 cycles, which reach only the first page of a VOQ. The induction proof of two grants per word (`make formal-itm-long`, 12 minutes) passes but is outside CI. Longer order runs are in the Verilator harness only (`dv/formal/itm/README.rst`) |
 | Two ITM mutant rows are waived | M59 (a reset value overwritten at every start beat) and M65 (a delay line row written in the other phases of its slot) survive their tests and are waived with their reasons in `dv/mutants/known.tsv`. No proof was run for either |
