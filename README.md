@@ -353,13 +353,24 @@ slot-level model. They are listed in the following table.
 | The same on CIOQ2 | 2 cells per slot, no late cell | `itm_drain_c8` | 2.000, 0 late |
 | Arrival record after the write response, idle card | within 3 slots | `itm_idle_latency_p8`, `_c8` | at most 2 slots |
 | Null cells other than phantoms at *D* = 4 and 48 | none | `itm_delay4_p8`, `itm_delay48_p8` | 0 |
-| Two grants to one VOQ in one word | first and second cell | `itm_double_grant_c8` | 1,075 words, 0 late, 0 phantom |
+| Two grants to one VOQ in one word | first and second cell | `itm_double_grant_c8` | 1,062 words, 0 late, 0 phantom |
+| Admitted packets lost with 1 in 1,000 control words corrupted both ways, random DRAM latency, 12,000 slots | none, every drop an admission drop | `itm_link_noise_p8`, `_c8` | 0 of 1,276 and 0 of 1,175, 0 other drops (15 grant and 12 ingress words corrupted on itm_iq8) |
 
 The ITM cases, 57 on itm_iq8, 59 on itm_cioq8 and 2 on each shipped build, also
 check that no admitted packet is lost, duplicated, reordered or corrupted,
 that every drop is one the admission rule makes, and the DRAM, link and
 register behaviour of the specification. The cases are described in
 `dv/itm/tb/README.rst`.
+
+The system cases (`make test-itm-sys`) run the scheduler RTL of iq8 and
+cioq8 with one card RTL per port. In the 12 cases every admitted packet of
+every card was delivered once, in order and intact, every cell met the
+crossbar configuration of its slot, every drop was an admission drop counted
+by its card, and in cioq8 every credit came back. Uniform traffic with mixed
+sizes gave 0.817 cells per slot and output on cioq8 (`sys_uniform90_mix_cioq8`).
+The ITM coverage of `make coverage` (`coverage-itm`) reached 99.5% of the
+lines (1,508 of 1,516) and 100% of the branches (532) of the ITM RTL, with
+45 of 45 cover points hit.
 
 ## ITM verification
 
