@@ -138,8 +138,16 @@ d974c84 from a clean clone with an empty HOME, pinned to 2 cores
 (`taskset -c 0,1`) that no other process of the machine used, passed in
 69.1 minutes and 136 CPU minutes (user and system), so the 60-minute aim on
 2 cores is missed by 9 minutes. The mutant rows took 43 of those CPU minutes,
-the 30 ITM rows 16 of them. The later additions to the test list are
-measured by the 8-core run of the final tree below.
+the 30 ITM rows 16 of them.
+
+The final tree adds the ITM error-path and seed-sweep cases, the system
+cases, the ITM coverage and the induction proof of the departure order. Its
+whole `.ci/run` (commit 80201f6) from a clean clone with an empty HOME passed
+on all 8 cores in 31.7 minutes and 175 CPU minutes, with the machine
+otherwise nearly idle, and the mutant rows took 55 of those CPU minutes. It
+has not been timed on 2 cores. At the ratio of the 2-core run above it would
+take about 89 minutes there, so the 60-minute aim on 2 cores is missed, and
+the 30-minute aim on 8 cores by 2 minutes.
 
 The CPU time (user and system) of each target is listed in the following
 table. Each target was run with `JOBS=1` from a clean clone with an empty
@@ -268,6 +276,7 @@ loss, duplication or corruption of cells or a hang.
 | Item | Reason |
 |---|---|
 | The 64-port builds are timed before placement only | They are far above the size that the layout flow takes in one run, so `make pnr` lays out the units at full size or at 8 ports (`syn/README.rst`). The hold slack of -31 ps of `make synth` uses ideal clocks and is repaired at clock-tree synthesis in the unit layouts |
+| `.ci/run` misses its time aims | The final tree took 31.7 minutes and 175 CPU minutes on 8 cores, against the aim of 30, and an earlier tree took 69.1 minutes pinned to 2 cores, against the aim of 60. The final tree would take about 89 minutes on 2 cores. The mutant rows take about a third of the CPU time (section Build and test) |
 | `make pnr` has not run through its whole list in one run | Every unit of the list has a passing layout of its own with the 32 ps minimum port delay, but both attempts at one run were stopped for machine time. `credit_cioq8` did not finish detailed routing in two attempts and `voq_image_iq8` has not been laid out, so both are left out of the list. The full-size `align` and `grant_tx` did not route and are laid out at 8 ports. The figures are in `syn/README.rst`, section 9 |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | The gate-level case runs on the iq8 netlist only | cioq8 and the 64-port builds have not been run on a netlist, and both netlist simulations use zero delays (`dv/gls/README.rst`) |
