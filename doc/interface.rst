@@ -95,8 +95,9 @@ section 12.
 3.1 Phases
 ----------
 
-A phase counter runs from 0 to 7 and starts at 0 in the first ``clk`` cycle
-after ``rst_n`` is released. That cycle is phase 0 of slot 0. ``slot_start``
+A phase counter runs from 0 to 7. It is 0 in the ``clk`` cycle in which
+``rst_n`` is released and advances at every rising edge after it. That cycle
+is phase 0 of slot 0. ``slot_start``
 is high in every phase 0. The slot number *s* counts slots from 0 after core
 reset, and the grant sequence number of slot *s* is ``s mod 256``.
 
@@ -268,6 +269,9 @@ implements it exactly.
    zero.
 5. A cell enters the VOQ when its arrival record is sent. At most two records
    are sent per word, and further arrivals wait at the card.
+6. A card that loses lock, or restarts its sequence numbers other than on a
+   marker, sends no ingress word for at least 256 slots, so that the block
+   takes the link down (section 6.4) and locks it again with a marker.
 
 6. Link Bring-up and Alignment
 ==============================
@@ -306,7 +310,9 @@ A word in LINK_TRAIN that is good apart from its ``seq`` restarts the count
 at 1. The marker requested by the word of slot *a* departs in slot *a* + 1. An
 echo is awaited up to slot *d*\ :sub:`m` + 127, and without one the marker
 departs again in slot *d*\ :sub:`m` + 128. Setting force-down in LINK_TRAIN
-or LINK_MARKER returns the port to LINK_DOWN without an event.
+or LINK_MARKER returns the port to LINK_DOWN without an event and restarts the
+64-slot hold. Once the hold is over, the first word counted in LINK_TRAIN is
+that of the slot after the first slot whose update sees force-down clear.
 
 6.2 RTT measurement
 -------------------
@@ -388,7 +394,11 @@ register unchanged. A new value is applied
 only when no port has been in LINK_UP for 64 + *L* + 64 consecutive slots, so
 that no cell granted under the old value is still on its way to the
 crossbar. Until then the change is pending, every port is held in LINK_DOWN,
-and CTRL.r_pending reads 1.
+and CTRL.r_pending reads 1. The new *R* is applied in the first slot that
+meets the rule, with the slots counted from core reset or from the last port
+leaving LINK_UP. CTRL.r_pending reads 0 from that slot, and the word of the
+next slot is the first counted in LINK_TRAIN. A write of the *R* in use makes
+no change pending and cancels a pending one.
 
 lps_align writes the grant records of every matching into a delay line of 64
 rows once per slot and reads each port's records at its own delay. It also
@@ -443,7 +453,9 @@ every slot the operation window serves up to 6 operations of each input in
 queue order, of which at most 4 are resolutions of positions. In CIOQ2 a
 position takes two of the 6 operations because it holds two grants, so at
 most 3 positions are resolved per window. The two operations of a position
-count one at a time against the split of the window at engine B's commit.
+count one at a time against the split of the window at engine B's commit. A
+position can also span two windows: grant A is served by the last operation
+of one window and grant B by the first operation of the next.
 The queue holds 8 words. A good word that finds it full is dropped as a range error.
 
 In the absence of lost words a word produces at most four operations, so all
@@ -487,8 +499,10 @@ oldest unresolved position reaches age 120 is forced down.
 
 A dropped word or a slot without a word marks the input suspect until 256
 consecutive good words have arrived, which is one full snapshot rotation.
-Suspect is a status flag. Snapshots of a suspect input are applied as soon
-as their positions are resolved, as for every input.
+Suspect is a status flag. Only words checked in LINK_UP set or clear it. A
+link down and the other states leave the flag and its count of good words
+unchanged. Snapshots of a suspect input are applied as soon as their
+positions are resolved, as for every input.
 
 8. Matching
 ===========
@@ -754,6 +768,10 @@ RTT_ERR         Measured RTT out of range
 CREDIT          CIOQ2: credit returns above the capacity at this output
 ==============  =============================================================
 
+CRC, RANGE and SEQ count only words checked in LINK_UP. A forced down counts
+in both LINK_DOWN and FORCED_DOWN and sets IRQ_STATUS bits 0 and 1. A down
+for a pending *R* counts in LINK_DOWN only and sets bit 0.
+
 A lost arrival leaves its VOQ undercounted until a snapshot of that VOQ
 arrives in a good word, which delays the cell but never loses it. A link that
 keeps losing the word that carries that snapshot, below the down threshold,
@@ -860,15 +878,15 @@ Address            Register      Type  Fields
                                        11:8 audit (zero in IQ64), 22:16 r, 29:24 delay
 0x1008 + 64p       QUANTUM       RW    3:0 class 1, 7:4 class 2, 11:8 class 3 (1 each)
 0x100C + 64p       CREDIT        RO    8 bits per class, class 0 in 7:0 (zero in IQ64)
-0x1010 + 64p       CNT_CRC       RC    15:0 count
-0x1014 + 64p       CNT_RANGE     RC    15:0 count
-0x1018 + 64p       CNT_SEQ       RC    15:0 count
-0x101C + 64p       CNT_LINKDOWN  RC    15:0 count
-0x1020 + 64p       CNT_MISSED    RC    15:0 count
-0x1024 + 64p       CNT_AMBIG     RC    15:0 count
-0x1028 + 64p       CNT_FORCED    RC    15:0 count
-0x102C + 64p       CNT_RTTERR    RC    15:0 count
-0x1030 + 64p       CNT_CREDIT    RC    15:0 count (zero in IQ64)
+0x1010 + 64p       CNT_CRC       WC    15:0 count
+0x1014 + 64p       CNT_RANGE     WC    15:0 count
+0x1018 + 64p       CNT_SEQ       WC    15:0 count
+0x101C + 64p       CNT_LINKDOWN  WC    15:0 count
+0x1020 + 64p       CNT_MISSED    WC    15:0 count
+0x1024 + 64p       CNT_AMBIG     WC    15:0 count
+0x1028 + 64p       CNT_FORCED    WC    15:0 count
+0x102C + 64p       CNT_RTTERR    WC    15:0 count
+0x1030 + 64p       CNT_CREDIT    WC    15:0 count (zero in IQ64)
 =================  ============  ====  =================================================
 
 Reserved bits read as zero, and fields without a stated reset value reset to
@@ -878,14 +896,17 @@ class *k* of the port's output is in an audit (section 10.3). The r field
 holds the RTT measured at the last echo, out of range included, and the delay
 field the delay of the last bring-up that reached LINK_UP. Both keep their
 values after the link leaves LINK_UP and are 0 after core reset. In IQ64
-CREDIT_CFG can be written and read back but has no effect.
+CREDIT_CFG can be written and read back but has no effect. The R field of
+CTRL reads back the value last written, also while the change is pending.
+A link event found in step 1 of slot *s* sets its IRQ_STATUS bit from phase 3
+of slot *s*, and a clear before phase 2 of slot *s* + 1 leaves the bit set.
 
 14.2 Write strobes
 ------------------
 
 Byte lane *k* holds bits 8\ *k* + 7 to 8\ *k* and is written only when
 ``pstrb[k]`` is high. Every writable field lies within one lane, except the
-count of the RC counters, which spans lanes 0 and 1. A write with every
+count of the WC counters, which spans lanes 0 and 1. A write with every
 ``pstrb`` bit low completes without error at a mapped address and has no
 effect at all. It changes no field, clears no status bit or counter and
 starts no image read. At an unmapped address it completes with ``pslverr``
@@ -902,9 +923,10 @@ RW       CTRL, LINK_CFG, CREDIT_CFG,   A field takes the written value when its 
          QUANTUM                       R field of CTRL is range checked only when
                                        ``pstrb[1]`` is high.
 W1C      IRQ_STATUS                    Bits are cleared only when ``pstrb[0]`` is high.
-RC       CNT_CRC to CNT_CREDIT         The whole counter is cleared, whatever the
+WC       CNT_CRC to CNT_CREDIT         The whole counter is cleared, whatever the
                                        data, when ``pstrb[0]`` or ``pstrb[1]`` is
-                                       high. Otherwise it is left counting.
+                                       high. Otherwise it is left counting. A read
+                                       never clears a counter.
 RO       BUILD_ID, IMG_DATA, SLOT,     No effect and no error, whatever the strobes.
          PORT_STATUS, CREDIT and
          CTRL.r_pending
@@ -922,7 +944,10 @@ A write of IMG_SEL that starts a read clears IMG_DATA.valid before the write
 completes. IMG_DATA then reads valid 0 until the read has completed, and
 valid 1 with *I* and *N* of the selected VOQ afterwards, until the next read
 starts. While valid is 0, *I* and *N* keep the counts of the previous read
-(0 after core reset). Only one read is outstanding at the image. A read started while
+(0 after core reset). The read waits for a cycle in which the input's bank
+serves neither a window operation nor a commit, so it is delayed while the
+input has a backlog of operations (section 7.2). Only one read is outstanding
+at the image. A read started while
 another is in flight waits for it, and the data of the earlier read is
 discarded.
 

@@ -116,8 +116,9 @@ Section 12 describes a reset of one domain alone.
 3.1 Phases
 ----------
 
-A phase counter runs from 0 to 7 and starts at 0 in the first ``clk`` cycle
-after ``rst_n`` is released. That cycle is phase 0 of slot 0. The card's
+A phase counter runs from 0 to 7. It is 0 in the ``clk`` cycle in which
+``rst_n`` is released and advances at every rising edge after it. That cycle
+is phase 0 of slot 0. The card's
 slots need not be aligned with the scheduler's, but the system must deliver
 each grant word in phase 0 of a card slot and take each ingress word in the
 same phase. The fixed phases are given in the following table.
@@ -467,6 +468,10 @@ have not departed.
 A read of VOQ *v* is issued when *R*\ :sub:`v` < *P*\ :sub:`v`,
 *R*\ :sub:`v` < *A*\ :sub:`v` and the head cache has a free entry. The read
 takes the VOQ's fetch pointer and an entry, and *R*\ :sub:`v` grows by one.
+The counts that decide a read are those held two core cycles before it takes
+its entry, and its AR handshake follows later. After a late grant a read can
+therefore fetch one cell more than the pending grants, and that cell stays at
+the head for a later grant.
 The cell lands in its entry. The head cache keeps the entries of each VOQ in
 fetch order. No late cell occurs while the head cache holds *G* x *D* entries
 and reads meet the latency of section 7.
@@ -566,6 +571,8 @@ snap_count    Occupancy of VOQ (seq[7:2], seq[1:0]) after the departures of
               511. Zero for an output at or above the build's outputs.
 status        Bit *k* set when the word with ``seq`` - *k* was accepted, for
               positions from the last lock on. Zero before the first lock.
+              For a word received before a lock and processed after it, the
+              bits of positions before that lock are free.
 egress_fc     ITM-CIOQ2: ``eg_freed`` of class seq[1:0]. ITM-IQ: bit 18 is
               ``eg_xoff``, bits 25:19 zero. Sampled in phase 6 of slot *t*.
 egress_empty  ITM-CIOQ2: ``eg_empty`` of class seq[1:0]. ITM-IQ: zero.
@@ -720,6 +727,9 @@ This version of the card is 0.1, so BUILD_ID reads 0x4C014164 in ITM-IQ,
 A VOQ_SEL that names an output at or above the build's outputs reads back as
 written, and VOQ_OCC, VOQ_CELLS and VOQ_PAGES then read zero.
 
+STATUS.withholding is 1 from the slot of the last error, *s*, to slot
+*s* + 256.
+
 A write whose merged field is out of its range, and a write of GRANT_DELAY,
 DRAM_BASE_LO, DRAM_BASE_HI or DRAM_PAGES while CTRL.enable is 1, completes
 with ``pslverr`` and leaves the register unchanged.
@@ -731,7 +741,9 @@ The counters are read only and are listed in the following table. The packet
 counters step when the admission of the packet is decided, which is at most
 four cycles after its start beat is taken. Admission is decided in the order
 of the start beats. Every other counter, each IRQ_STATUS bit, STATUS and the
-VOQ status window change within 16 core cycles of their event. An event in the
+VOQ status window change within 16 core cycles of their event. The window
+follows a write of VOQ_SEL within 16 core cycles, so a read that starts
+sooner can return the counts of the previous VOQ. An event in the
 cycle in which a write clears its IRQ_STATUS bit leaves the bit set.
 
 =======  ===================  ==============================================
