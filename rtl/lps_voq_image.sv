@@ -155,6 +155,7 @@ module lps_voq_image
   logic    [P-1:0]            res_take;
   logic    [P-1:0]            res_done;
   logic    [P-1:0]            ring_re;
+  logic    [P-1:0]            ring_now;
   logic    [P-1:0]            ring_grant;
   logic    [P-1:0][POS_W-1:0] ring_raddr;
   record_t [P-1:0]            ring_record;
@@ -203,6 +204,7 @@ module lps_voq_image
         .res_ready (res_ready[i]),
         .res_grants(res_grants),
         .ring_re   (ring_re[i]),
+        .ring_now  (ring_now[i]),
         .ring_raddr(ring_raddr[i]),
         .ring_grant(ring_grant[i]),
         .ring_rdata(ring_record[i])
@@ -253,7 +255,11 @@ module lps_voq_image
     // The two inputs take turns, the even one in odd phases. A turn left
     // unused goes to the other input, and a read of the position the other
     // input wants serves both, because a row holds both records.
-    assign owner_even = input_phase[2*k][0];
+    //
+    // A read of the position of the current slot goes ahead of the turn. At
+    // r = 0 the first pick of the window resolves that position, and phase 1
+    // is the only cycle that reads it in time. Two such reads name one row.
+    assign owner_even = ring_now[2*k] || (input_phase[2*k][0] && !ring_now[2*k+1]);
     assign same_pos = ring_raddr[2*k] == ring_raddr[2*k+1];
 
     assign ring_grant[2*k] = ring_re[2*k] && (owner_even || !ring_re[2*k+1] || same_pos);
@@ -312,6 +318,9 @@ module lps_voq_image
 
     a_ring_grant :
     assert property (ring_grant[p] |-> ring_re[p]);
+
+    a_ring_now_granted :
+    assert property (ring_re[p] && ring_now[p] |-> ring_grant[p]);
 
     if (E == 1) begin : g_single_grant
       a_ring_no_grant_b :

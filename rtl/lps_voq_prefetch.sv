@@ -23,6 +23,7 @@ module lps_voq_prefetch
     output logic                 res_ready,
     output grant_t [      E-1:0] res_grants,
     output logic                 ring_re,
+    output logic                 ring_now,
     output logic   [  POS_W-1:0] ring_raddr,
     input  logic                 ring_grant,
     input  grant_t [      E-1:0] ring_rdata
@@ -58,6 +59,7 @@ module lps_voq_prefetch
   assign departed   = !behind[SEQ_W-1] && !(phase == PH_TX_DRIVE && behind == '0);
 
   assign ring_re    = synced && !link_down && ahead < SEQ_W'(PREFETCH_DEPTH) && departed;
+  assign ring_now   = behind == '0;
   assign ring_raddr = fetch_pos[POS_W-1:0];
   assign fetch      = ring_re && ring_grant;
 

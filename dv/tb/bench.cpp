@@ -55,6 +55,21 @@ std::string hex32(uint32_t value) {
 
 XbarConfig empty_xbar() { return XbarConfig(kEngines); }
 
+std::string grant_text(uint64_t word) {
+  const GrantWord fields = decode_grant(word);
+  std::ostringstream text;
+  text << "seq " << fields.seq << (fields.marker ? " marker" : "");
+  for (int e = 0; e < kEngines; ++e) {
+    const Grant& grant = fields.grant[e];
+    text << ", " << static_cast<char>('A' + e);
+    if (grant.valid)
+      text << " to output " << grant.out_port << " class " << grant.tclass;
+    else
+      text << " none";
+  }
+  return text.str();
+}
+
 }  // namespace
 
 // =============================================================================
@@ -94,8 +109,8 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
   }
   for (int p = 0; p < kPorts; ++p) {
     const int rtt = grant_delay_[p] + ingress_delay_[p];
-    if (grant_delay_[p] < 0 || ingress_delay_[p] < 0 || rtt < 1 || rtt > kRtt)
-      throw std::runtime_error("port " + std::to_string(p) + " has an RTT outside 1 to 64");
+    if (grant_delay_[p] < 0 || ingress_delay_[p] < 0 || rtt > kRtt)
+      throw std::runtime_error("port " + std::to_string(p) + " has an RTT outside 0 to 64");
   }
 
   // line side
@@ -157,6 +172,12 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
           case InjectSpec::kSeqLoss:
             faults.seq_losses.push_back({inject.seq, inject.at, static_cast<int>(inject.length)});
             break;
+          case InjectSpec::kRuns:
+            faults.run_rate = inject.rate;
+            faults.run_shortest = inject.length;
+            faults.run_longest = inject.longest;
+            faults.run_end = spec.slots;
+            break;
         }
       }
     }
@@ -201,6 +222,7 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
   stats_.snapshots_inflight.assign(spec.targets.size(), 0);
 
   // DUT
+  context_.assertOn(spec.assertions);
   top_ = std::make_unique<Vtop>(&context_, "top");
   top_->clk = 0;
   top_->pclk = 0;
@@ -544,7 +566,7 @@ bool Bench::wait_links_up(long limit) {
   text << "ports not up after " << limit << " slots:";
   int listed = 0;
   for (int p = 0; p < kPorts; ++p)
-    if (up_slot_[p] < 0 && !spec_.down.contains(p) && listed++ < 16) text << ' ' << p;
+    if (up_slot_[p] < 0 && !spec_.never_up(p) && listed++ < 16) text << ' ' << p;
   if (listed > 16) text << " and " << listed - 16 << " more";
   fail("bringup", text.str());
   return false;
@@ -553,6 +575,12 @@ bool Bench::wait_links_up(long limit) {
 // =============================================================================
 // Slot work
 // =============================================================================
+
+bool Bench::silenced(int port) const {
+  for (const SilentSpec& entry : spec_.silent)
+    if (entry.ports.contains(port) && (entry.until < 0 || dut_slot_ < entry.until)) return true;
+  return false;
+}
 
 long Bench::traffic_slot() const {
   return traffic_start_ < 0 ? -1 : bench_slot_ - traffic_start_;
@@ -673,7 +701,8 @@ void Bench::slot_work() {
     std::vector<Cell> arrived = data_lines_[p].transfer(std::move(dispatched));
     arriving.insert(arriving.end(), arrived.begin(), arrived.end());
 
-    const LinkWord sampled = ingress_links_[p].transfer({true, word, epoch_}, tslot);
+    LinkWord sampled = ingress_links_[p].transfer({true, word, epoch_}, tslot);
+    if (silenced(p)) sampled.valid = false;
 
     // A bad grant word shows at the block one ingress delay later.
     const long grant_faults = grant_links_[p].faults_applied();
@@ -787,6 +816,8 @@ void Bench::compare_outputs() {
       mismatch(p, "tx_valid", expected_.tx_valid[p], seen);
     } else if (seen && tx_word_[p] != expected_.tx_word[p]) {
       mismatch(p, "tx_word", expected_.tx_word[p], tx_word_[p]);
+      figure("  grants expected", grant_text(expected_.tx_word[p]));
+      figure("  grants seen", grant_text(tx_word_[p]));
     }
   }
   for (int e = 0; e < kEngines && !stop_; ++e)
@@ -968,7 +999,7 @@ void Bench::observe_sampled(int port, const LinkWord& sampled) {
       up_slot_[port] < 0) {
     up_slot_[port] = dut_slot_;
     bool all_up = true;
-    for (int p = 0; p < kPorts; ++p) all_up &= up_slot_[p] >= 0 || spec_.down.contains(p);
+    for (int p = 0; p < kPorts; ++p) all_up &= up_slot_[p] >= 0 || spec_.never_up(p);
     if (all_up) all_up_slot_ = dut_slot_;
   }
 
@@ -1824,7 +1855,7 @@ void Bench::check_status_registers() {
     const int delay =
         static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_DELAY_MASK, LPS_PORT_STATUS_DELAY_SHIFT));
     const int want_rtt = grant_delay_[p] + ingress_delay_[p];
-    if (spec_.down.contains(p)) {
+    if (spec_.never_up(p)) {
       if (state == LPS_LINK_UP) {
         fail("status", "port " + std::to_string(p) + " is up with r " + std::to_string(rtt) +
                            " above R " + std::to_string(rtt_applied_));
@@ -2274,6 +2305,7 @@ void Bench::report_targets() {
 
 bool Bench::run() {
   std::printf("case %s seed %s\n", spec_.name.c_str(), spec_.seed.c_str());
+  if (!spec_.assertions) figure("RTL assertions", "off");
 
   reset_both();
   configure();

@@ -153,6 +153,7 @@ class Bench {
   void step_model();
   void drive_idle();
 
+  bool silenced(int port) const;
   long traffic_slot() const;
   long traffic_slot_of(long dut_slot) const;
   int delay_of(int port) const { return rtt_applied_ - grant_delay_[port] - ingress_delay_[port]; }

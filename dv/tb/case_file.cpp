@@ -168,6 +168,12 @@ void parse_inject(LineReader& line, CaseSpec& spec) {
     inject.kind = InjectSpec::kLoss;
     inject.at = line.integer();
     inject.length = line.integer();
+  } else if (kind == "runs") {
+    inject.kind = InjectSpec::kRuns;
+    inject.rate = line.real();
+    inject.length = line.integer();
+    inject.longest = line.integer();
+    if (inject.length < 1 || inject.longest < inject.length) line.fail("loss run lengths out of order");
   } else if (kind == "range") {
     inject.kind = InjectSpec::kRange;
     inject.rate = line.real();
@@ -376,6 +382,19 @@ CaseSpec load_case(const std::string& path) {
       if (spec.rtt < 1 || spec.rtt > 64) line.fail("R outside 1 to 64");
     } else if (key == "down") {
       spec.down = line.ports();
+    } else if (key == "silent") {
+      SilentSpec silent;
+      silent.ports = line.ports();
+      if (line.more()) {
+        if (line.word() != "until") line.fail("silent takes until after its ports");
+        silent.until = line.integer();
+        if (silent.until < 0) line.fail("silent until a negative slot");
+      }
+      spec.silent.push_back(silent);
+    } else if (key == "assertions") {
+      const std::string state = line.word();
+      if (state != "on" && state != "off") line.fail("assertions takes on or off");
+      spec.assertions = state == "on";
     } else if (key == "config" || key == "write" || key == "read") {
       AccessSpec access;
       access.write = key != "read";

@@ -50,10 +50,11 @@ struct PauseSpec {
 struct InjectSpec {
   enum Direction { kGrant, kIngress, kBoth } direction = kBoth;
   PortRange ports;
-  enum Kind { kCorrupt, kDrop, kDuplicate, kStale, kLoss, kStaleMarker, kSeqLoss, kRange } kind = kCorrupt;
+  enum Kind { kCorrupt, kDrop, kDuplicate, kStale, kLoss, kStaleMarker, kSeqLoss, kRange, kRuns } kind = kCorrupt;
   double rate = 0.0;
   long at = 0;                    // traffic slot of a loss run
   long length = 0;                // loss run length, stale age, marker offset
+  long longest = 0;               // longest random loss run
   int seq = 0;                    // seq of the word lost by kSeqLoss
 };
 
@@ -123,6 +124,13 @@ struct ResetSpec {
   uint32_t data = 0;
 };
 
+// Ports whose ingress words never reach the block, or not before a slot
+// counted from core reset
+struct SilentSpec {
+  PortRange ports;
+  long until = -1;                // -1 for always
+};
+
 struct CaseSpec {
   std::string name;
   std::string seed;
@@ -148,6 +156,8 @@ struct CaseSpec {
   std::vector<WatchSpec> watches;
   int rtt = 64;                   // R written at configuration
   PortRange down{0, -1};          // ports expected never to come up
+  std::vector<SilentSpec> silent;
+  bool assertions = true;         // RTL assertions checked
 
   long slots = 1000;
   long drain = 0;
@@ -157,6 +167,14 @@ struct CaseSpec {
   std::set<std::string> checks;
 
   bool check(const std::string& check_name) const { return checks.count(check_name) != 0; }
+
+  // listed as down, or silent for good
+  bool never_up(int port) const {
+    if (down.contains(port)) return true;
+    for (const SilentSpec& entry : silent)
+      if (entry.until < 0 && entry.ports.contains(port)) return true;
+    return false;
+  }
 };
 
 // Throws std::runtime_error with the file name and line on a bad line.

@@ -26,6 +26,15 @@ LinkWord Link::transfer(const LinkWord& sent, long traffic_slot) {
       out.valid = false;
       faulty = true;
     }
+  if (faults_.run_rate > 0.0 && traffic_slot >= 0) {
+    if (run_left_ == 0 && traffic_slot < faults_.run_end && unit_(rng_) < faults_.run_rate)
+      run_left_ = faults_.run_shortest + static_cast<long>(rng_() % (faults_.run_longest - faults_.run_shortest + 1));
+    if (run_left_ > 0) {
+      --run_left_;
+      out.valid = false;
+      faulty = true;
+    }
+  }
   for (LinkFaults::SeqLoss& loss : faults_.seq_losses)
     if (!faulty && out.valid && loss.count > 0 && traffic_slot >= loss.from &&
         decode_ingress(out.word).seq == loss.seq) {

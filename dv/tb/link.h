@@ -49,6 +49,10 @@ struct LinkFaults {
   int marker_offset = -1;         // stale word this many slots before the echo
   struct SeqLoss { int seq; long from; int count; };
   std::vector<SeqLoss> seq_losses;
+  double run_rate = 0.0;          // random loss runs, traffic slots only
+  long run_shortest = 1;
+  long run_longest = 1;
+  long run_end = 0;               // no run starts at or after this traffic slot
 };
 
 class Link {
@@ -84,6 +88,7 @@ class Link {
   long planted_in_ = -1;
   int planted_seq_ = 0;
   long faults_applied_ = 0;
+  long run_left_ = 0;
   LinkWord last_sent_;
   std::vector<long> seq_loss_slots_;
 };

@@ -34,7 +34,7 @@ int TrafficGenerator::pick_class(std::mt19937_64& rng) {
 
 void TrafficGenerator::generate(int in_port, long traffic_slot, std::vector<Destination>& cells) {
   Source& source = sources_[in_port];
-  const bool random_input = !spec_.down.contains(in_port);
+  const bool random_input = !spec_.never_up(in_port);
 
   // random traffic
   if (random_input && source.burst_left == 0 && start_probability_ > 0.0 &&
@@ -49,7 +49,7 @@ void TrafficGenerator::generate(int in_port, long traffic_slot, std::vector<Dest
     const bool hot = unit_(source.rng) < spec_.hotspot;
     source.burst.out_port = hot ? 0 : static_cast<int>(source.rng() % kPorts);
     // Ports that never come up get no traffic, so draw again past them.
-    while (spec_.down.contains(source.burst.out_port))
+    while (spec_.never_up(source.burst.out_port))
       source.burst.out_port = static_cast<int>(source.rng() % kPorts);
     source.burst.tclass = pick_class(source.rng);
   }
