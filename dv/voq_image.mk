@@ -18,6 +18,8 @@ VOQ_ENGINES_iq8   := 1
 VOQ_ENGINES_cioq8 := 2
 
 VOQ_SEQUENCES := snapshot-inflight-heron \
+                 zero-rtt-echo-wren \
+                 zero-rtt-backlog-kestrel \
                  saturated-snapshot-walrus \
                  snapshot-backlog-otter \
                  ambiguous-run-lynx \

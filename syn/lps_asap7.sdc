@@ -7,20 +7,23 @@
 # -----------------------------------------------------------------------------
 
 set clk_period      2083
-set pclk_period     10000
+set pclk_period     2000
 set port_share      0.3
 set port_hold       32
+set has_pclk        [expr {[llength [get_ports -quiet pclk]] > 0}]
+set layout          [expr {[info exists ::env(LPS_PORT_REFERENCE)] && $::env(LPS_PORT_REFERENCE) == 1}]
 set clock_ports     [get_ports -quiet {clk pclk}]
-set reset_ports     [get_ports -quiet {rst_n presetn}]
+set core_reset      [get_ports -quiet rst_n]
+set apb_reset       [get_ports -quiet presetn]
 set apb_inputs      [get_ports -quiet {psel penable pwrite paddr* pwdata* pstrb* pprot*}]
-set apb_outputs     [get_ports -quiet {prdata* pready pslverr}]
+set apb_outputs     [get_ports -quiet {prdata* pready pslverr irq}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-# The APB clock is not given a frequency by the specification. 100 MHz is
-# used as a typical register bus rate, slower than the core.
-if {[llength [get_ports -quiet pclk]] > 0} {
+# The block is signed off with pclk at 500 MHz, faster than clk, so that
+# every APB rate up to that one is covered.
+if {$has_pclk} {
   create_clock -name pclk -period $pclk_period [get_ports pclk]
   set_clock_uncertainty 50 [get_clocks pclk]
 }
@@ -39,7 +42,7 @@ set slice [expr {[llength [get_ports -quiet req_ahead_in*]] > 0}]
 # share the clock tree, so a port delay from the ideal edge would leave every
 # input short of the whole insertion delay for hold.
 proc port_reference {clock} {
-  if {![info exists ::env(LPS_PORT_REFERENCE)] || $::env(LPS_PORT_REFERENCE) != 1} {
+  if {!$::layout} {
     return {}
   }
   foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
@@ -53,9 +56,22 @@ proc port_reference {clock} {
   return {}
 }
 
+proc port_delays {clock period inputs outputs} {
+  set reference [port_reference $clock]
+  set delay     [expr {$::port_share * $period}]
+  if {[llength $inputs] > 0} {
+    set_input_delay  -max $delay        -clock $clock {*}$reference $inputs
+    set_input_delay  -min $::port_hold  -clock $clock {*}$reference $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max $delay        -clock $clock {*}$reference $outputs
+    set_output_delay -min $::port_hold  -clock $clock {*}$reference $outputs
+  }
+}
+
 if {!$slice} {
   # core ports are every port that is not a clock, a reset or on the APB
-  set other_ports [concat $clock_ports $reset_ports $apb_inputs $apb_outputs]
+  set other_ports [concat $clock_ports $core_reset $apb_reset $apb_inputs $apb_outputs]
   set other_names [lmap port $other_ports {get_full_name $port}]
   set core_inputs  [lmap port [all_inputs] {
     if {[get_full_name $port] in $other_names} continue
@@ -71,42 +87,41 @@ if {!$slice} {
   # flops the flow maps to. In the RVT libraries that is DFFHQNx1_ASAP7_75t_R
   # (CLK to QN) with 68.9 ps at SS (WC) and 32.2 ps at FF (BC). OpenSTA takes
   # one port delay for all corners, so the BC figure is used at both.
-  set clk_reference [port_reference clk]
+  port_delays clk $clk_period [concat $core_inputs $core_reset] $core_outputs
 
-  set_input_delay  -max [expr {$port_share * $clk_period}] -clock clk {*}$clk_reference $core_inputs
-  set_input_delay  -min $port_hold                         -clock clk {*}$clk_reference $core_inputs
-  set_output_delay -max [expr {$port_share * $clk_period}] -clock clk {*}$clk_reference $core_outputs
-  set_output_delay -min $port_hold                         -clock clk {*}$clk_reference $core_outputs
-
-  if {[llength [get_ports -quiet pclk]] > 0} {
-    set pclk_reference [port_reference pclk]
-
-    set_input_delay  -max [expr {$port_share * $pclk_period}] -clock pclk {*}$pclk_reference $apb_inputs
-    set_input_delay  -min $port_hold                          -clock pclk {*}$pclk_reference $apb_inputs
-    set_output_delay -max [expr {$port_share * $pclk_period}] -clock pclk {*}$pclk_reference $apb_outputs
-    set_output_delay -min $port_hold                          -clock pclk {*}$pclk_reference $apb_outputs
+  # The system releases each reset from a flop of its own clock, so a reset
+  # port gets the delays of a data port on that clock.
+  if {$has_pclk} {
+    port_delays pclk $pclk_period [concat $apb_inputs $apb_reset] $apb_outputs
   }
 
-  set_input_delay  -max 0 -clock clk $reset_ports
-  set_input_delay  -min 0 -clock clk $reset_ports
-
   set_load 2.0 [all_outputs]
-  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $core_inputs
+  set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $core_inputs $apb_inputs]
+
+  # OpenSTA 3.1 accepts set_ideal_network but ignores it. Before placement the
+  # reset ports are therefore given no driving cell, so each drives its
+  # unbuffered net ideally and synthesis checks the input delay against the
+  # recovery and removal times of every flop. At layout they are driven like
+  # the data ports, through the tree that the flow has built.
+  if {$layout} {
+    set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $core_reset $apb_reset]
+  }
 }
 
 # -----------------------------------------------------------------------------
 # Exceptions
 # -----------------------------------------------------------------------------
 
-# Both resets are asserted asynchronously and released synchronously to their
-# own clock by the system. Their trees are only built at placement, so they are
-# left out of timing until then.
-set_false_path -from $reset_ports
-
-# The only crossing between clk and pclk is the request and acknowledge
-# handshake in lps_csr. Each side samples the other through an lps_sync stage
-# and the request payload is held stable until the acknowledge returns, so no
-# path between the two clocks needs a single-cycle check.
-if {[llength [get_ports -quiet pclk]] > 0} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks pclk]
+# Every path between clk and pclk ends at a synchronizer, at the held request
+# payload or at the read response, which are sampled only after a handshake
+# through lps_sync. The release of rst_n into the pclk flops of lps_csr is
+# also such a path. Each is bounded by one period of its capturing clock,
+# without clock latency, so that the data settles within one destination
+# cycle of the synchronized control. Hold is cut, because the two clocks have
+# no phase relation.
+if {$has_pclk} {
+  set_max_delay -ignore_clock_latency -from [get_clocks clk] -to [get_clocks pclk] $pclk_period
+  set_max_delay -ignore_clock_latency -from [get_clocks pclk] -to [get_clocks clk] $clk_period
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks pclk]
+  set_false_path -hold -from [get_clocks pclk] -to [get_clocks clk]
 }

@@ -51,11 +51,13 @@ PNR_ARGS_align_iq8  := CORE_UTILIZATION= DIE_AREA="0 0 120 120" CORE_AREA="2 2 1
 # -----------------------------------------------------------------------------
 
 # As in synth.mk, the flow gets a clean make environment and a short TMPDIR.
+# NUM_CORES given to this make overrides the thread count of pnr.cfg.
 pnr_flow = cd $(PNR_DIR)/$(1) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp $(2) \
            make -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_DIR)/$(1)/config.mk \
            SYN_TOP=$(PNR_TOP_$(1)) SYN_NAME=$(1) SYN_SDC=$(PNR_SDC) \
            SYN_SOURCES="$(PNR_SOURCES_$(1))" SYN_PARAMS= LPS_PORT_REFERENCE=1 \
-           PRE_CTS_TCL=$(PNR_REPAIR) PRE_GLOBAL_ROUTE_TCL=$(PNR_REPAIR) $(PNR_ARGS_$(1))
+           PRE_CTS_TCL=$(PNR_REPAIR) PRE_GLOBAL_ROUTE_TCL=$(PNR_REPAIR) $(PNR_ARGS_$(1)) \
+           $(if $(NUM_CORES),NUM_CORES=$(NUM_CORES))
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS)) $(addprefix pnr-sta-,$(PNR_UNITS))
 

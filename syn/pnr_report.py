@@ -8,8 +8,12 @@ import sys
 from pathlib import Path
 
 CORNERS = ["WC", "BC"]
-SECTIONS = ["counts", "routing", "constraints"] + [f"corner {corner}" for corner in CORNERS]
+SECTIONS = ["counts", "routing", "constraints"] + [
+    f"{kind} {corner}" for kind in ("corner", "resets", "crossings", "irq") for corner in CORNERS]
 NUMBER = r"(-?\d+(?:\.\d+)?(?:e[+-]?\d+)?)"
+SLACK = rf"(none|{NUMBER})"
+RESET_PORTS = ["rst_n", "presetn"]
+CROSSINGS = ["clk_to_pclk", "pclk_to_clk"]
 
 # STA gives this slack when a corner has no path of a kind
 NO_PATH = 1e29
@@ -64,6 +68,67 @@ def constraint_problems(path, sections):
     return [line.strip() for line in lines[:-1] if not line.startswith(" ")]
 
 
+def resets(path, sections, corner):
+    section = f"resets {corner}"
+    found = {}
+    for line in sections[section]:
+        absent = re.match(r"^(\w+)\s+absent\s*$", line)
+        match = re.match(rf"^(\w+)\s+endpoints\s+(\d+)\s+recovery\s+{SLACK}\s+removal\s+{SLACK}\s*$",
+                         line)
+        if absent:
+            found[absent.group(1)] = None
+        elif match:
+            port, endpoints, recovery, removal = match.group(1, 2, 3, 5)
+            if int(endpoints) == 0:
+                found[port] = (0, None, None)
+                continue
+            if "none" in (recovery, removal):
+                raise ReportError(f"{path}: section {section}: {port} has endpoints but no path")
+            found[port] = (int(endpoints), float(recovery), float(removal))
+        else:
+            raise ReportError(f"{path}: section {section}: unparsed line '{line}'")
+    for port in RESET_PORTS:
+        if port not in found:
+            raise ReportError(f"{path}: section {section}: no {port} line")
+    return found
+
+
+def crossings(path, sections, corner):
+    section = f"crossings {corner}"
+    lines = sections[section]
+    if len(lines) == 1 and re.match(r"^pclk\s+absent\s*$", lines[0]):
+        return None
+    found = {}
+    for line in lines:
+        match = re.match(rf"^(\w+)\s+{SLACK}(?:\s+(\S+))?\s*$", line.strip())
+        if not match:
+            raise ReportError(f"{path}: section {section}: unparsed line '{line}'")
+        name, slack, end = match.group(1, 2, 4)
+        if slack == "none" or not end:
+            raise ReportError(f"{path}: section {section}: {name} has no path")
+        found[name] = float(slack)
+    for name in CROSSINGS:
+        if name not in found:
+            raise ReportError(f"{path}: section {section}: no {name} line")
+    return found
+
+
+def irq(path, sections, corner):
+    section = f"irq {corner}"
+    lines = sections[section]
+    if len(lines) == 1 and re.match(r"^irq\s+absent\s*$", lines[0]):
+        return None
+    if len(lines) != 1:
+        raise ReportError(f"{path}: section {section}: expected one line")
+    match = re.match(rf"^irq\s+clock\s+(\w+)\s+setup\s+{SLACK}\s+hold\s+{SLACK}\s*$", lines[0])
+    if not match:
+        raise ReportError(f"{path}: section {section}: unparsed line '{lines[0]}'")
+    clock, setup, hold = match.group(1, 2, 4)
+    if "none" in (setup, hold):
+        raise ReportError(f"{path}: section {section}: no path")
+    return clock, float(setup), float(hold)
+
+
 def drc_count(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing report")
@@ -111,6 +176,9 @@ def read_run(folder):
             if abs(slack) >= NO_PATH:
                 raise ReportError(f"{report}: section {section}: no {check} path")
             run[f"{corner}_{check}"] = slack
+        run[f"{corner}_resets"] = resets(report, sections, corner)
+        run[f"{corner}_crossings"] = crossings(report, sections, corner)
+        run[f"{corner}_irq"] = irq(report, sections, corner)
 
     run["drc"] = drc_count(folder / "reports" / "asap7" / name / "base" / "5_route_drc.rpt")
     run["seconds"], run["memory"] = flow_usage(folder / "time.txt")
@@ -132,8 +200,48 @@ def misses(run):
         for check in ["setup", "hold"]:
             if run[f"{corner}_{check}"] < 0:
                 found.append(f"{corner} {check} slack {run[f'{corner}_{check}']:.1f} ps")
+        for port, figures in run[f"{corner}_resets"].items():
+            if figures is None or figures[0] == 0:
+                continue
+            for check, slack in zip(("recovery", "removal"), figures[1:]):
+                if slack < 0:
+                    found.append(f"{corner} {port} {check} slack {slack:.1f} ps")
+        for name, slack in (run[f"{corner}_crossings"] or {}).items():
+            if slack < 0:
+                found.append(f"{corner} {name} crossing slack {slack:.1f} ps")
+        if run[f"{corner}_irq"] is not None:
+            clock, setup, hold = run[f"{corner}_irq"]
+            if clock != "pclk":
+                found.append(f"{corner} irq timed against {clock}, not pclk")
+            for check, slack in (("setup", setup), ("hold", hold)):
+                if slack < 0:
+                    found.append(f"{corner} irq {check} slack {slack:.1f} ps")
     found += [f"constraint check: {problem}" for problem in run["constraints"]]
     return found
+
+
+def figure(value):
+    return "-" if value is None else f"{value:.1f}"
+
+
+def print_checks(run):
+    for corner in CORNERS:
+        for port, figures in run[f"{corner}_resets"].items():
+            if figures is None:
+                print(f"  {corner} {port:<8} absent")
+            else:
+                endpoints, recovery, removal = figures
+                print(f"  {corner} {port:<8} {endpoints:6d} endpoints  recovery {figure(recovery):>8}"
+                      f"  removal {figure(removal):>8}")
+        for name, slack in (run[f"{corner}_crossings"] or {}).items():
+            print(f"  {corner} {name:<12} {slack:8.1f}")
+        if run[f"{corner}_crossings"] is None:
+            print(f"  {corner} crossings    none (no pclk)")
+        if run[f"{corner}_irq"] is None:
+            print(f"  {corner} irq          absent")
+        else:
+            clock, setup, hold = run[f"{corner}_irq"]
+            print(f"  {corner} irq          {clock}  setup {setup:8.1f}  hold {hold:8.1f}")
 
 
 def duration(seconds):
@@ -163,6 +271,9 @@ def main():
             run["name"], run["cells"], run["macros"], duration(run["seconds"]), run["memory"],
             run["unrouted"], run["drc"], run["WC_setup"], run["WC_hold"], run["BC_setup"],
             run["BC_hold"]))
+    for run in runs:
+        print(run["name"])
+        print_checks(run)
 
     failed = bool(errors)
     for error in errors:

@@ -18,6 +18,37 @@ proc captured {command} {
   return [sta::redirect_string_end]
 }
 
+# slack and endpoint of the worst path found, or an empty list
+proc worst_end {args} {
+  set ends [find_timing_paths -sort_by_slack {*}$args]
+  if {[llength $ends] == 0} {
+    return {}
+  }
+  set end [lindex $ends 0]
+  return [list [format %.1f [get_property $end slack]] \
+              [get_full_name [get_property $end endpoint]]]
+}
+
+proc slack_or_none {found} {
+  expr {[llength $found] ? [lindex $found 0] : "none"}
+}
+
+# asynchronous set and reset pins reached from each reset port
+proc reset_endpoints {} {
+  foreach pin [all_registers -async_pins] {
+    set async([get_full_name $pin]) 1
+  }
+  set found [dict create]
+  foreach port {rst_n presetn} {
+    if {[llength [get_ports -quiet $port]] == 0} continue
+    dict set found $port [lmap pin [get_fanout -from [get_ports $port] -flat -endpoints_only] {
+      if {![info exists async([get_full_name $pin])]} continue
+      set pin
+    }]
+  }
+  return $found
+}
+
 # -----------------------------------------------------------------------------
 # Parasitics
 # -----------------------------------------------------------------------------
@@ -107,11 +138,80 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# -----------------------------------------------------------------------------
+# Resets, clock crossings and irq per corner
+# -----------------------------------------------------------------------------
+
+set reset_pins [reset_endpoints]
+set crossings  {}
+if {[llength [get_clocks -quiet pclk]] > 0} {
+  set crossings {clk_to_pclk {clk pclk} pclk_to_clk {pclk clk}}
+}
+
+foreach corner $::env(CORNERS) {
+  section "resets $corner"
+  foreach port {rst_n presetn} {
+    if {![dict exists $reset_pins $port]} {
+      puts $report [format "%-8s absent" $port]
+      continue
+    }
+    set pins     [dict get $reset_pins $port]
+    set recovery none
+    set removal  none
+    if {[llength $pins] > 0} {
+      set recovery [slack_or_none [worst_end -corner $corner -path_delay max \
+                                     -from [get_ports $port] -to $pins]]
+      set removal  [slack_or_none [worst_end -corner $corner -path_delay min \
+                                     -from [get_ports $port] -to $pins]]
+    }
+    puts $report [format "%-8s endpoints %6d recovery %8s removal %8s" \
+                      $port [llength $pins] $recovery $removal]
+  }
+
+  # Hold is cut between the clocks, so only the maximum delay is checked.
+  section "crossings $corner"
+  if {[llength $crossings] == 0} {
+    puts $report "pclk     absent"
+  }
+  foreach {name clocks} $crossings {
+    lassign $clocks from to
+    set found [worst_end -corner $corner -path_delay max \
+                 -from [get_clocks $from] -to [get_clocks $to]]
+    puts $report [format "%-12s %8s %s" $name [slack_or_none $found] [lindex $found 1]]
+  }
+
+  section "irq $corner"
+  if {[llength [get_ports -quiet irq]] == 0} {
+    puts $report "irq      absent"
+  } else {
+    set setup [slack_or_none [worst_end -corner $corner -path_delay max -to [get_ports irq]]]
+    set hold  [slack_or_none [worst_end -corner $corner -path_delay min -to [get_ports irq]]]
+    set clock [get_name [get_property [lindex [find_timing_paths -corner $corner \
+                                                 -to [get_ports irq]] 0] endpoint_clock]]
+    puts $report [format "irq      clock %s setup %8s hold %8s" $clock $setup $hold]
+  }
+}
+
+foreach corner $::env(CORNERS) {
+  dict for {port pins} $reset_pins {
+    if {[llength $pins] == 0} continue
+    section "reset path $corner $port"
+    puts $report [string trimright [captured {report_checks -path_delay max -corner $corner \
+      -from [get_ports $port] -to $pins -sort_by_slack -fields {fanout cap slew} -digits 1}]]
+  }
+  foreach {name clocks} $crossings {
+    lassign $clocks from to
+    section "crossing path $corner $name"
+    puts $report [string trimright [captured {report_checks -path_delay max -corner $corner \
+      -from [get_clocks $from] -to [get_clocks $to] -fields {fanout cap slew} -digits 1}]]
+  }
+}
+
 foreach corner $::env(CORNERS) {
   foreach delay {max min} {
     section "worst path $corner $delay"
     puts $report [string trimright [captured {report_checks -path_delay $delay \
-      -corner $corner -fields {fanout cap slew} -digits 1 -group_path_count 1}]]
+      -corner $corner -fields {fanout cap slew} -digits 1 -group_path_count 1 -sort_by_slack}]]
   }
 }
 

@@ -16,9 +16,9 @@ read_verilog $::env(SYN_NETLIST)
 link_design  $top
 read_sdc     $::env(SYN_SDC)
 
-# Recovery and removal are not checked, because the reset nets are unbuffered
-# until placement. Only setup and hold on data pins are timed here.
-set sta_recovery_removal_checks_enabled 0
+# The reset ports have no driving cell here (see the SDC), so recovery and
+# removal measure the input delay at every flop without the tree of placement.
+set sta_recovery_removal_checks_enabled 1
 
 # -----------------------------------------------------------------------------
 # Helpers
@@ -57,6 +57,37 @@ proc registers {args} {
     if {$hit} {
       lappend found $cell
     }
+  }
+  return $found
+}
+
+# slack and endpoint of the worst path found, or an empty list
+proc worst_end {args} {
+  set ends [find_timing_paths -sort_by_slack {*}$args]
+  if {[llength $ends] == 0} {
+    return {}
+  }
+  set end [lindex $ends 0]
+  return [list [format %.0f [get_property $end slack]] \
+              [get_full_name [get_property $end endpoint]]]
+}
+
+proc slack_or_none {found} {
+  expr {[llength $found] ? [lindex $found 0] : "none"}
+}
+
+# asynchronous set and reset pins reached from each reset port
+proc reset_endpoints {} {
+  foreach pin [all_registers -async_pins] {
+    set async([get_full_name $pin]) 1
+  }
+  set found [dict create]
+  foreach port {rst_n presetn} {
+    if {[llength [get_ports -quiet $port]] == 0} continue
+    dict set found $port [lmap pin [get_fanout -from [get_ports $port] -flat -endpoints_only] {
+      if {![info exists async([get_full_name $pin])]} continue
+      set pin
+    }]
   }
   return $found
 }
@@ -108,15 +139,78 @@ puts $report "tns         [format %.0f [total_negative_slack -max]]"
 puts $report "hold_slack  [format %.0f [worst_slack -min]]"
 
 section "worst paths"
-capture {report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 \
+capture {report_checks -path_delay max -group_path_count 40 -endpoint_path_count 1 -sort_by_slack \
              -unique_paths_to_endpoint -format summary -digits 0}
 
 section "worst path"
-capture {report_checks -path_delay max -fields {fanout} -format full -digits 0}
+capture {report_checks -path_delay max -sort_by_slack -fields {fanout} -format full -digits 0}
 
 section "worst path list"
-capture {report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+capture {report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -sort_by_slack \
              -unique_paths_to_endpoint -fields {fanout} -format full -digits 0}
+
+# -----------------------------------------------------------------------------
+# Resets, clock crossings and irq
+# -----------------------------------------------------------------------------
+
+set reset_pins [reset_endpoints]
+
+section resets
+foreach port {rst_n presetn} {
+  if {![dict exists $reset_pins $port]} {
+    puts $report [format "%-8s absent" $port]
+    continue
+  }
+  set pins [dict get $reset_pins $port]
+  set recovery none
+  set removal  none
+  if {[llength $pins] > 0} {
+    set recovery [slack_or_none [worst_end -path_delay max -from [get_ports $port] -to $pins]]
+    set removal  [slack_or_none [worst_end -path_delay min -from [get_ports $port] -to $pins]]
+  }
+  puts $report [format "%-8s endpoints %6d recovery %6s removal %6s" \
+                    $port [llength $pins] $recovery $removal]
+}
+
+dict for {port pins} $reset_pins {
+  if {[llength $pins] == 0} continue
+  section "reset path $port"
+  capture [list report_checks -path_delay max -from [get_ports $port] -to $pins -sort_by_slack \
+               -fields {fanout} -format full -digits 0]
+}
+
+# Hold is cut between the clocks, so only the maximum delay is checked.
+set crossings {}
+if {[llength [get_clocks -quiet pclk]] > 0} {
+  set crossings {clk_to_pclk {clk pclk} pclk_to_clk {pclk clk}}
+}
+
+section crossings
+if {[llength $crossings] == 0} {
+  puts $report "pclk     absent"
+}
+foreach {name clocks} $crossings {
+  lassign $clocks from to
+  set found [worst_end -path_delay max -from [get_clocks $from] -to [get_clocks $to]]
+  puts $report [format "%-12s %6s %s" $name [slack_or_none $found] [lindex $found 1]]
+}
+
+foreach {name clocks} $crossings {
+  lassign $clocks from to
+  section "crossing path $name"
+  capture [list report_checks -path_delay max -from [get_clocks $from] \
+               -to [get_clocks $to] -fields {fanout} -format full -digits 0]
+}
+
+section irq
+if {[llength [get_ports -quiet irq]] == 0} {
+  puts $report "irq      absent"
+} else {
+  set setup [slack_or_none [worst_end -path_delay max -to [get_ports irq]]]
+  set hold  [slack_or_none [worst_end -path_delay min -to [get_ports irq]]]
+  set clock [get_name [get_property [lindex [find_timing_paths -to [get_ports irq]] 0] endpoint_clock]]
+  puts $report [format "irq      clock %s setup %6s hold %6s" $clock $setup $hold]
+}
 
 # -----------------------------------------------------------------------------
 # Named paths

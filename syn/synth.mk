@@ -29,6 +29,12 @@ SYN_CIOQ2_UNITS     := credit_cioq2 req_cioq2 match_cioq2
 $(foreach unit,$(SYN_CIOQ2_UNITS),$(eval SYN_SOURCES_$(unit) := $(SYN_SOURCES_cioq2) $(abspath syn/lps_cioq2_units.sv)))
 $(foreach unit,$(SYN_CIOQ2_UNITS),$(eval SYN_TOP_$(unit) := lps_$(unit)))
 
+# 8-port units through the layout wrappers, to time them before placement
+SYN_SMALL_UNITS     := match_cioq8 csr_iq8 align_iq8 grant_tx_cioq8 credit_iq8 req_iq8 \
+                       req_cioq8 match_iq8
+$(foreach unit,$(SYN_SMALL_UNITS),$(eval SYN_SOURCES_$(unit) := $(SYN_SOURCES_iq64) $(abspath syn/lps_pnr_units.sv)))
+$(foreach unit,$(SYN_SMALL_UNITS),$(eval SYN_TOP_$(unit) := lps_$(unit)))
+
 # ingress traffic manager builds
 SYN_ITM_BUILDS      := itm_iq itm_cioq2
 $(foreach build,$(SYN_ITM_BUILDS),$(eval SYN_SOURCES_$(build) := $(abspath $(shell cat rtl/lps_$(build).f))))
@@ -40,7 +46,8 @@ $(foreach build,$(SYN_ITM_BUILDS),$(eval SYN_TOP_$(build) := lps_$(build)_top))
 # inferred RAMs is raised for these builds. Every real RAM is a wrapper macro.
 $(foreach build,$(SYN_ITM_BUILDS),$(eval SYN_VARS_$(build) := SYNTH_MEMORY_MAX_BITS=8192))
 
-SYN_DESIGNS         := $(SYN_BUILDS) $(SYN_UNITS) $(SYN_CIOQ2_UNITS) $(SYN_ITM_BUILDS) slice input63
+SYN_DESIGNS         := $(SYN_BUILDS) $(SYN_UNITS) $(SYN_CIOQ2_UNITS) $(SYN_SMALL_UNITS) \
+                       $(SYN_ITM_BUILDS) slice input63
 
 # The flow is run with a clean make environment, because this make's own
 # command-line variables would otherwise reach it through MAKEFLAGS. abc can

@@ -7,7 +7,10 @@ import re
 import sys
 from pathlib import Path
 
-COMMON_SECTIONS = ["counts", "summary", "worst paths", "worst path", "worst path list"]
+COMMON_SECTIONS = ["counts", "summary", "worst paths", "worst path", "worst path list", "resets",
+                   "crossings", "irq"]
+RESET_PORTS = ["rst_n", "presetn"]
+CROSSINGS = ["clk_to_pclk", "pclk_to_clk"]
 
 # a stage drives at least this many loads to count as high fanout
 HIGH_FANOUT = 32
@@ -227,6 +230,9 @@ def summarize(build_dir):
         "worst_slack": field(summary, "worst_slack", "summary"),
         "tns": field(summary, "tns", "summary"),
         "worst": parse_path(sections["worst path"], "worst path"),
+        "resets": parse_resets(sections["resets"]),
+        "crossings": parse_crossings(sections["crossings"]),
+        "irq": parse_irq(sections["irq"]),
         "paths": {},
     }
     for path in NAMED_PATHS[kind]:
@@ -239,6 +245,72 @@ def summarize(build_dir):
             if f"unit path {unit}" not in sections:
                 raise ReportError(f"{name}: missing section unit path {unit}")
     return name, result
+
+
+# -----------------------------------------------------------------------------
+# Resets, clock crossings and irq
+# -----------------------------------------------------------------------------
+
+SLACK = rf"(none|{NUMBER})"
+
+
+def parse_resets(lines):
+    resets = {}
+    for line in lines:
+        if not line.strip():
+            continue
+        absent = re.match(r"^(\w+)\s+absent\s*$", line)
+        match = re.match(rf"^(\w+)\s+endpoints\s+(\d+)\s+recovery\s+{SLACK}\s+removal\s+{SLACK}\s*$",
+                         line)
+        if absent:
+            resets[absent.group(1)] = None
+        elif match:
+            port, endpoints, recovery, removal = match.group(1, 2, 3, 5)
+            if int(endpoints) > 0 and "none" in (recovery, removal):
+                raise ReportError(f"section resets: {port} has endpoints but no path")
+            resets[port] = (int(endpoints), recovery, removal)
+        else:
+            raise ReportError(f"section resets: unparsed line {line!r}")
+    for port in RESET_PORTS:
+        if port not in resets:
+            raise ReportError(f"section resets: no {port} line")
+    return resets
+
+
+def parse_crossings(lines):
+    lines = [line for line in lines if line.strip()]
+    if len(lines) == 1 and re.match(r"^pclk\s+absent\s*$", lines[0]):
+        return None
+    crossings = {}
+    for line in lines:
+        match = re.match(rf"^(\w+)\s+{SLACK}(?:\s+(\S+))?\s*$", line)
+        if not match:
+            raise ReportError(f"section crossings: unparsed line {line!r}")
+        name, slack, end = match.group(1, 2, 4)
+        if slack == "none" or not end:
+            raise ReportError(f"section crossings: {name} has no path")
+        crossings[name] = (float(slack), end)
+    for name in CROSSINGS:
+        if name not in crossings:
+            raise ReportError(f"section crossings: no {name} line")
+    return crossings
+
+
+def parse_irq(lines):
+    lines = [line for line in lines if line.strip()]
+    if len(lines) == 1 and re.match(r"^irq\s+absent\s*$", lines[0]):
+        return None
+    if len(lines) != 1:
+        raise ReportError("section irq: expected one line")
+    match = re.match(rf"^irq\s+clock\s+(\w+)\s+setup\s+{SLACK}\s+hold\s+{SLACK}\s*$", lines[0])
+    if not match:
+        raise ReportError(f"section irq: unparsed line {lines[0]!r}")
+    clock, setup, hold = match.group(1, 2, 4)
+    if clock != "pclk":
+        raise ReportError(f"section irq: timed against {clock}, not pclk")
+    if "none" in (setup, hold):
+        raise ReportError("section irq: no path")
+    return float(setup), float(hold)
 
 
 def parse_units(lines):
@@ -269,6 +341,22 @@ def print_build(name, result):
     print(f"  macros        {result['macros']:10d}")
     worst = result["worst"]
     print(f"  worst path    {worst['start']} -> {worst['end']}")
+    for port, figures in result["resets"].items():
+        if figures is None:
+            print(f"  {port:13s} absent")
+        else:
+            endpoints, recovery, removal = figures
+            print(f"  {port:13s} {endpoints:10d} endpoints  recovery {recovery:>6s}  "
+                  f"removal {removal:>6s}")
+    if result["crossings"] is None:
+        print("  crossings     none (no pclk)")
+    else:
+        for name, (slack, end) in result["crossings"].items():
+            print(f"  {name:13s} {slack:10.0f} ps  {end}")
+    if result["irq"] is None:
+        print("  irq           absent")
+    else:
+        print(f"  irq           setup {result['irq'][0]:6.0f}  hold {result['irq'][1]:6.0f}")
     for path, figures in result["paths"].items():
         line = f"  {path:24s} arrival {figures['arrival']:6.0f}  slack {figures['slack']:6.0f}"
         if "through" in figures:

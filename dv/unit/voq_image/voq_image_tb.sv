@@ -128,6 +128,9 @@ module voq_image_tb
     READS,
     GRANT_B_EVENTS,
     SAME_VOQ_ENGINES,
+    CURRENT_FIRST,
+    PAIR_ECHO,
+    PAIR_BACKLOG,
     TALLIES
   } tally_e;
 
@@ -191,6 +194,9 @@ module voq_image_tb
   int          loss_length      [$];
   int          down_input       [$];
   int          down_slot        [$];
+  int          link_input       [$];
+  int          link_rtt         [$];
+  int          link_up_slot     [$];
   int          aim_input;
   int          aim_first;
   int          aim_last;
@@ -204,6 +210,12 @@ module voq_image_tb
   function automatic void add_down(input int port, input int slot);
     down_input.push_back(port);
     down_slot.push_back(slot);
+  endfunction
+
+  function automatic void set_link(input int port, input int round_trip, input int slot);
+    link_input.push_back(port);
+    link_rtt.push_back(round_trip);
+    link_up_slot.push_back(slot);
   endfunction
 
   function automatic bit configure(input string name);
@@ -233,6 +245,9 @@ module voq_image_tb
     loss_length.delete();
     down_input.delete();
     down_slot.delete();
+    link_input.delete();
+    link_rtt.delete();
+    link_up_slot.delete();
     target.delete();
     foreach (tally[k]) tally[k] = 0;
 
@@ -307,6 +322,23 @@ module voq_image_tb
         accept_rate    = 0.95;
         snap_zero_rate = 0.3;
         run_slots      = 800;
+      end
+      "zero-rtt-echo-wren": begin
+        target.push_back(PAIR_ECHO);
+        // input 1 at r = 0, its ring partner up in slot 266
+        set_link(1, 0, START_SLOT);
+        set_link(0, 20, 266);
+        run_slots = 400;
+      end
+      "zero-rtt-backlog-kestrel": begin
+        target.push_back(PAIR_BACKLOG);
+        // The second backlog falls where input 1 snapshots VOQs of outputs 4 to 7.
+        set_link(0, 20, START_SLOT);
+        set_link(1, 0, START_SLOT + 20);
+        add_loss(0, 150, 6);
+        add_loss(0, 260, 13);
+        add_loss(0, 350, 25);
+        run_slots = 500;
       end
       "reset-read-puffin": begin
         target.push_back(READS);
@@ -470,6 +502,25 @@ module voq_image_tb
     for (int k = first; k < op_queue[port].size(); k++)
     op_queue[port][k].born = SLOT_W'(current_slot);
     op_queue[port][$].last = 1'b1;
+  endfunction
+
+  // An input at r = 0 whose window opens on the position of the current slot,
+  // and what its ring partner does in that window
+  function automatic void note_current_first();
+    int partner;
+    for (int i = 0; i < P; i++) begin
+      partner = i ^ 1;
+      if (clear_pending[i] || op_queue[i].size() == 0) continue;
+      if (op_queue[i][0].kind != OP_RESOLVE || op_queue[i][0].part != 0) continue;
+      if (op_queue[i][0].pos != POS_W'(current_slot)) continue;
+      tally[CURRENT_FIRST]++;
+      if (clear_pending[partner] || !link_up[partner]) continue;
+      if (echo_slot[partner] + 1 == current_slot) tally[PAIR_ECHO]++;
+      if (op_queue[partner].size() > 0 && op_queue[partner][0].kind == OP_RESOLVE &&
+          op_queue[partner][0].born != SLOT_W'(current_slot)) begin
+        tally[PAIR_BACKLOG]++;
+      end
+    end
   endfunction
 
   // The first part opens the window and serves up to FIRST_HALF operations,
@@ -645,6 +696,7 @@ module voq_image_tb
   bit          link_up      [P];
   bit          going_down   [P];
   int unsigned up_slot      [P];
+  int unsigned echo_slot    [P];
   int unsigned rtt          [P];
   int unsigned delay        [P];
   int unsigned next_position[P];
@@ -713,14 +765,19 @@ module voq_image_tb
     int          age;
     bit          echo;
     for (int i = 0; i < P; i++) begin
-      word_plan[i] = '0;
+      word_plan[i]  = '0;
       going_down[i] = 1'b0;
+
+      // At r = 0 the word reports the grant word that departs in its own slot,
+      // so the applied flag of that position is drawn first.
+      if (rtt[i] == 0) applied_flag[i][current_slot%SEQS] = !chance(missed_rate);
 
       // The link comes up on the echo word, which is never lost.
       echo = 1'b0;
       if (!link_up[i]) begin
         if (current_slot >= up_slot[i]) begin
           link_up[i]       = 1'b1;
+          echo_slot[i]     = current_slot;
           next_position[i] = (current_slot - rtt[i]) % SEQS;
           echo             = 1'b1;
         end else begin
@@ -855,9 +912,10 @@ module voq_image_tb
         ring_wr[i].grant_b                 = departing[1][i][current_slot%SEQS];
         ring[i][current_slot%RING][0]      = departing[0][i][current_slot%SEQS];
         ring[i][current_slot%RING][1]      = departing[1][i][current_slot%SEQS];
-        applied_flag[i][current_slot%SEQS] = !chance(missed_rate);
         departing[0][i][current_slot%SEQS] = '0;
         departing[1][i][current_slot%SEQS] = '0;
+
+        if (rtt[i] != 0) applied_flag[i][current_slot%SEQS] = !chance(missed_rate);
       end
 
       // word operations and link down in phase 2
@@ -986,6 +1044,7 @@ module voq_image_tb
         mark_preferred();
         plan_matching(engine);
         if (engine == 0) begin
+          note_current_first();
           for (int i = 0; i < P; i++) model_window(i, 1'b0);
           check_read();
         end else if (current_slot > 0) begin
@@ -1034,6 +1093,7 @@ module voq_image_tb
       clear_pending[i] = 1'b0;
       link_up[i]       = 1'b0;
       up_slot[i]       = START_SLOT;
+      echo_slot[i]     = 0;
       rtt[i]           = 3 + i % 5;
       delay[i]         = i % 4;
       loss_left[i]     = 0;
@@ -1041,6 +1101,10 @@ module voq_image_tb
         accept_plan[engine][i] = '0;
         commit_plan[engine][i] = '0;
       end
+    end
+    foreach (link_input[k]) begin
+      rtt[link_input[k]]     = link_rtt[k];
+      up_slot[link_input[k]] = link_up_slot[k];
     end
     repeat (4) @(posedge clk);
   endtask
