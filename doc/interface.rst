@@ -81,13 +81,14 @@ and is a ``lps_xbar_t`` (bit 6 valid, bits 5:0 input).
 ``clk`` and ``pclk`` are asynchronous to each other. The only crossing is
 inside ``lps_csr``, where an APB access is passed to the core by a
 request/acknowledge handshake through ``lps_sync``. ``pclk`` may be slower or
-faster than ``clk``.
+faster than ``clk``. The block is signed off with ``pclk`` at up to 500 MHz.
 ``penable`` can be high while ``psel`` is low, when a bridge shared with
 other devices accesses one of them, and is then ignored.
 
 Both resets are asserted asynchronously and must be released synchronously to
-their own clock by the system. A reset of one domain alone is described in
-section 12.
+their own clock by the system. Inside ``lps_csr`` each reset reaches the flops
+of the other reset domain only through ``lps_sync``, so either reset can be
+asserted at any time. A reset of one domain alone is described in section 12.
 
 3. Slot Timing
 ==============
@@ -782,7 +783,9 @@ a null cell.
 ==========
 
 The registers live in the core domain and are reset by ``rst_n``. The APB
-domain holds only the access state machine and its half of the handshake.
+port holds the access state machine, which is reset by ``presetn``, and the
+request to the core, which is clocked by ``pclk`` and reset by ``rst_n``. An
+APB reset therefore never disturbs a request that the core is carrying out.
 
 A core reset alone clears every link state, image, ring, credit, deficit,
 arbiter pointer, counter and register, and restarts the slot counter. While
@@ -790,19 +793,28 @@ arbiter pointer, counter and register, and restarts the slot counter. While
 ``rx_word`` is ignored. The crossbar delay line is lost, so the cells of
 grants that departed before the reset find no configuration and are dropped
 at the crossbar. The line cards keep every other cell, and the snapshots
-restore the image after bring-up. The APB port sees the core reset through a two-stage
-synchronizer. An access that starts while the synchronizer shows reset
-completes at once with ``pslverr``, and so does an access that is waiting for
-the core when the core reset is asserted. The synchronizer clears on the
-second ``pclk`` edge after ``rst_n`` is released, and an access in the first
-cycle after that completes normally.
+restore the image after bring-up.
+
+The APB port sees the core reset through synchronizers. It treats the core as
+in reset from the third ``pclk`` edge after ``rst_n`` falls to the fourth
+``pclk`` edge after ``rst_n`` rises, each edge one later when ``rst_n``
+changes within the setup time of an edge. An access whose setup phase is
+sampled at one of these edges completes at once with ``pslverr``. An access
+that is waiting for the core at the third edge after the fall completes with
+``pslverr`` at the fourth, unless the core has answered it before. An access
+whose setup phase is sampled after the fourth edge after the release
+completes normally.
 
 An APB reset alone returns the access state machine to idle and leaves the
 core scheduling with its current registers. While ``presetn`` is low
-``pready`` is low and no access is accepted. A write that was waiting for the
-core when ``presetn`` was asserted is carried out or dropped (order free), and
-the handshake returns to idle before the next access starts. An access in the
-first cycle after ``presetn`` is released completes normally.
+``pready`` is low and no access is accepted. The port takes an access at the
+first ``pclk`` edge of the access at which it is idle. A write that the port
+took at the last ``pclk`` edge before ``presetn`` falls is dropped, and a write
+that it took earlier is carried out. When ``presetn`` falls within the setup
+time of an edge, the write can be carried out or dropped. After the release
+the port takes no access before the sixth ``pclk`` edge, and not before the
+core has finished a write that was carried out. An access in the first cycle
+after ``presetn`` is released completes normally.
 
 ``irq`` is driven in the ``pclk`` domain through a two-stage synchronizer
 from IRQ_STATUS and IRQ_ENABLE of the core. It follows a change of either

@@ -106,6 +106,8 @@ are packed with index 0 in the least significant position.
 ``lps_itm_csr``, where an APB access reaches the core by a request and
 acknowledge handshake through ``lps_sync``, as in the scheduler. Both resets
 are asserted asynchronously and released synchronously to their own clock.
+Each reset reaches the flops of the other reset domain only through
+``lps_sync``.
 ``penable`` can be high while ``psel`` is low, when a bridge shared with
 other devices accesses one of them, and the card then ignores it.
 Section 12 describes a reset of one domain alone.
@@ -651,22 +653,31 @@ The registers live in the core domain and are reset by ``rst_n``. A core
 reset alone clears every cell, count, page, pointer, register and counter and
 restarts the slot timer. While ``rst_n`` is low ``pkt_ready``, ``ing_valid``,
 ``cell_valid``, every AXI valid and ready, are low. The DRAM controller must
-be reset with the core, because the AXI port starts again from idle. The APB
-port sees the core reset through a two-stage synchronizer. An access that
-starts while the synchronizer shows reset completes with ``pslverr`` and no
-wait state, and one that is waiting for the core when ``rst_n`` is asserted
-completes with ``pslverr`` by the third ``pclk`` edge after it. The
-synchronizer clears on the second ``pclk`` edge after ``rst_n`` is released,
-and an access in the first cycle after that completes normally.
+be reset with the core, because the AXI port starts again from idle.
+
+The APB port sees the core reset through synchronizers. It treats the core
+as in reset from the third ``pclk`` edge after ``rst_n`` falls to the fourth
+``pclk`` edge after ``rst_n`` rises, each edge one later when ``rst_n``
+changes within the setup time of an edge. An access whose setup phase is
+sampled at one of these edges completes with ``pslverr`` and no wait state.
+An access that is waiting for the core at the third edge after the fall
+completes with ``pslverr`` at the fourth, unless the core has answered it
+before. An access whose setup phase is sampled after the fourth edge after
+the release completes normally.
 
 An APB reset alone returns the access state machine to idle and leaves the
 core running with its current registers. While ``presetn`` is low ``pready``
-is low and no access is accepted. An access in the first cycle after
-``presetn`` is released completes normally. A write whose access is ended by an APB reset
-may or may not take effect. ``irq`` is driven in the ``pclk`` domain and is
-low while ``presetn`` is low. It follows a change of IRQ_STATUS or IRQ_ENABLE
-one core cycle and two ``pclk`` cycles later, which can be after the
-``pready`` of the write that made the change.
+is low and no access is accepted. The port takes an access at the first
+``pclk`` edge of the access at which it is idle. A write that the port took at
+the last ``pclk`` edge before ``presetn`` falls is dropped, and a write that it
+took earlier is carried out. When ``presetn`` falls within the setup time of
+an edge, the write can be carried out or dropped. After the release the port
+takes no access before the sixth ``pclk`` edge, and not before the core has
+finished a write that was carried out. An access in the first cycle after
+``presetn`` is released completes normally. ``irq`` is driven in the ``pclk``
+domain and is low while ``presetn`` is low. It follows a change of IRQ_STATUS
+or IRQ_ENABLE one core cycle and two ``pclk`` cycles later, which can be after
+the ``pready`` of the write that made the change.
 
 13. Errors
 ==========

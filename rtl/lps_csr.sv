@@ -43,30 +43,81 @@ module lps_csr
   localparam int unsigned LANES = CSR_LANES;
 
   // ===========================================================================
-  // Core reset and handshake synchronizers
+  // Reset-domain crossings
   // ===========================================================================
 
-  // The request flop and the pclk copies of the core state are reset by rst_n,
-  // not presetn. A request outstanding at an APB reset is then completed by
-  // the core and released before the next access starts. Their release is
-  // asynchronous to pclk but safe, because core_up holds them at their reset
-  // value for two more edges.
+  // Each reset reaches the flops of the other reset domain only through
+  // lps_sync. The request to the core is clocked by pclk and reset by rst_n,
+  // so that an APB reset cannot disturb a handshake in flight.
 
+  logic core_live;
   logic core_up;
   logic ack;
   logic ack_seen;
+  logic ack_quiet;
+  logic armed;
+  logic handoff_free;
+  logic request_quiet;
+  logic apb_core_down;
+  logic apb_request;
   logic irq_level;
 
+  // core reset, asserted at once on the request side
+  lps_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_core_live_sync (
+      .clk  (pclk),
+      .rst_n(rst_n),
+      .d    (1'b1),
+      .q    (core_live)
+  );
+
+  // core reset as the access state machine sees it
   lps_sync #(
       .WIDTH (1),
       .STAGES(2)
   ) u_core_up_sync (
       .clk  (pclk),
-      .rst_n(rst_n),
-      .d    (1'b1),
+      .rst_n(presetn),
+      .d    (core_live),
       .q    (core_up)
   );
 
+  // APB request to the request side, reset to not quiet
+  lps_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_request_quiet_sync (
+      .clk  (pclk),
+      .rst_n(rst_n),
+      .d    (!apb_request),
+      .q    (request_quiet)
+  );
+
+  // request side ready for a new access
+  lps_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_handoff_sync (
+      .clk  (pclk),
+      .rst_n(presetn),
+      .d    (armed),
+      .q    (handoff_free)
+  );
+
+  // core reset as the APB side has seen it, reset to not seen
+  lps_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_apb_core_down_sync (
+      .clk  (pclk),
+      .rst_n(rst_n),
+      .d    (!core_up),
+      .q    (apb_core_down)
+  );
+
+  // acknowledge to the request side
   lps_sync #(
       .WIDTH (1),
       .STAGES(2)
@@ -75,6 +126,17 @@ module lps_csr
       .rst_n(rst_n),
       .d    (ack),
       .q    (ack_seen)
+  );
+
+  // acknowledge to the APB side, reset to not quiet
+  lps_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_ack_quiet_sync (
+      .clk  (pclk),
+      .rst_n(presetn),
+      .d    (!ack),
+      .q    (ack_quiet)
   );
 
   lps_sync #(
@@ -88,48 +150,82 @@ module lps_csr
   );
 
   // ===========================================================================
-  // Request and held access
+  // Request side
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    APB_IDLE = 2'd0,
-    APB_WAIT = 2'd1,
-    APB_DONE = 2'd2
-  } apb_state_e;
+  logic request;
+  logic launch;
+  logic low_seen;
+  logic reset_known;
 
-  apb_state_e apb_state;
-  logic       apb_live;
-  logic       request;
-  logic       start;
-  csr_req_t   access;
-  csr_rsp_t   response;
-  logic       unused_lane;
-
-  // A select seen while presetn is low must not raise the request, which
-  // lives in the core reset domain. apb_live delays the first start after an
-  // APB reset by one cycle.
-  assign start = apb_live && (apb_state == APB_IDLE) && psel && core_up && !request && !ack_seen;
-
-  always_ff @(posedge pclk or negedge presetn) begin
-    if (!presetn) begin
-      apb_live <= 1'b0;
-    end else begin
-      apb_live <= 1'b1;
-    end
-  end
+  // A request is launched only after the APB request has been sampled low
+  // since the previous launch. After a core reset the APB side can still take
+  // an access on its stale view of the core, and will answer it with pslverr,
+  // so only a low sampled once the APB side has shown the reset and then the
+  // core up again counts.
+  assign launch = low_seen && !request_quiet && !request && !ack_seen;
 
   always_ff @(posedge pclk or negedge rst_n) begin
     if (!rst_n) begin
-      request <= 1'b0;
-    end else if (!core_up || ack_seen) begin
-      request <= 1'b0;
-    end else if (start) begin
-      request <= 1'b1;
+      reset_known <= 1'b0;
+      low_seen    <= 1'b0;
+      armed       <= 1'b0;
+      request     <= 1'b0;
+    end else begin
+      if (apb_core_down) reset_known <= 1'b1;
+      if (launch) begin
+        low_seen <= 1'b0;
+        armed    <= 1'b0;
+        request  <= 1'b1;
+      end else begin
+        if (ack_seen) request <= 1'b0;
+        if (reset_known && !apb_core_down && request_quiet) low_seen <= 1'b1;
+        if (low_seen && !request && !ack_seen) armed <= 1'b1;
+      end
     end
   end
 
-  // Held operands carry no reset because the core reads them only while the
-  // request is up, and they must survive an APB reset for the same reason.
+  // ===========================================================================
+  // Held access
+  // ===========================================================================
+
+  // One-hot states, so that the idle and wait bits are single flops. Both
+  // reach other domains, and a reset can only lower them.
+  typedef enum logic [2:0] {
+    APB_RESET = 3'b000,
+    APB_IDLE  = 3'b001,
+    APB_WAIT  = 3'b010,
+    APB_DONE  = 3'b100
+  } apb_state_e;
+
+  localparam int unsigned IDLE_BIT = 0;
+  localparam int unsigned WAIT_BIT = 1;
+
+  // The request side can still launch a request sampled before presetn fell
+  // two edges after the fall. The APB side stays in reset for five edges
+  // after the release, so that its first look at handoff_free is taken after
+  // that. Later starts follow the acknowledge alone.
+  localparam int unsigned SETTLE_CYCLES = 5;
+  localparam int unsigned SETTLE_W = $clog2(SETTLE_CYCLES);
+
+  apb_state_e                apb_state;
+  logic       [SETTLE_W-1:0] apb_settle;
+  logic                      handoff_known;
+  logic                      start;
+  csr_req_t                  access;
+  csr_rsp_t                  response;
+  logic                      unused_lane;
+
+  assign apb_request = apb_state[WAIT_BIT];
+
+  // Every term of start is lowered by presetn and none is raised, so an APB
+  // reset can load the held access only at the edge of a start it cuts short.
+  // The request of that start is never sampled high by the request side.
+  assign start = apb_state[IDLE_BIT] && psel && core_up && ack_quiet &&
+      (handoff_free || handoff_known);
+
+  // Held operands carry no reset. They change only at a start, and a start
+  // waits until the core has let go of the previous access.
   always_ff @(posedge pclk) begin
     if (start) begin
       access.addr  <= paddr;
@@ -148,14 +244,24 @@ module lps_csr
 
   always_ff @(posedge pclk or negedge presetn) begin
     if (!presetn) begin
-      apb_state <= APB_IDLE;
-      pready    <= 1'b0;
-      pslverr   <= 1'b0;
-      prdata    <= '0;
+      apb_state     <= APB_RESET;
+      apb_settle    <= '0;
+      handoff_known <= 1'b0;
+      pready        <= 1'b0;
+      pslverr       <= 1'b0;
+      prdata        <= '0;
     end else begin
+      if (start) handoff_known <= 1'b1;
       case (apb_state)
+        APB_RESET: begin
+          if (apb_settle == SETTLE_W'(SETTLE_CYCLES - 1)) begin
+            apb_state <= APB_IDLE;
+          end else begin
+            apb_settle <= apb_settle + 1'b1;
+          end
+        end
         APB_IDLE: begin
-          if (apb_live && psel && !core_up) begin
+          if (psel && !core_up) begin
             apb_state <= APB_DONE;
             pready    <= 1'b1;
             pslverr   <= 1'b1;
@@ -170,7 +276,7 @@ module lps_csr
             pready    <= 1'b1;
             pslverr   <= 1'b1;
             prdata    <= '0;
-          end else if (ack_seen) begin
+          end else if (!ack_quiet) begin
             apb_state <= APB_DONE;
             pready    <= 1'b1;
             pslverr   <= response.err;
@@ -262,21 +368,38 @@ module lps_csr
   a_apb_error_in_core_reset :
   assert property (disable iff (!presetn) (pready && !$past(core_up)) |-> pslverr);
 
+  // APB side of the crossing
+  a_waiting_error_in_core_reset :
+  assert property (disable iff (!presetn)
+    (apb_state == APB_WAIT && !core_up) |=> pready && pslverr);
+
+  a_start_after_settle :
+  assert property (disable iff (!presetn) start |-> apb_settle == SETTLE_W'(SETTLE_CYCLES - 1));
+
+  a_access_held_in_wait :
+  assert property (disable iff (!presetn) apb_request |=> $stable(access));
+
+  a_apb_state_one_hot :
+  assert property (disable iff (!presetn) $onehot0(apb_state));
+
   // request side of the core handshake
   a_request_until_ack :
-  assert property (disable iff (!rst_n) (request && !ack_seen && core_up) |=> request);
+  assert property (disable iff (!rst_n) (request && !ack_seen) |=> request);
 
   a_request_after_release :
   assert property (disable iff (!rst_n) $rose(request) |-> !$past(ack_seen));
 
   a_request_released_on_ack :
-  assert property (disable iff (!rst_n) $fell(request) |-> $past(ack_seen) || !$past(core_up));
+  assert property (disable iff (!rst_n) $fell(request) |-> $past(ack_seen));
 
-  a_request_not_in_apb_reset :
-  assert property (disable iff (!rst_n) $rose(request) |-> $past(apb_live));
+  a_request_after_low :
+  assert property (disable iff (!rst_n) $rose(request) |-> $past(low_seen && !request_quiet));
+
+  a_armed_at_rest :
+  assert property (disable iff (!rst_n) armed |-> !request && !ack_seen && reset_known);
 
   a_operands_stable :
-  assert property (disable iff (!rst_n) request ##1 request |-> $stable(access));
+  assert property (disable iff (!rst_n) request |=> $stable(access));
 `endif
 
 endmodule

@@ -99,12 +99,17 @@ module lps_csr_core
   // Access sequencer
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    ACCESS_IDLE    = 2'd0,
-    ACCESS_SELECT  = 2'd1,
-    ACCESS_EXECUTE = 2'd2,
-    ACCESS_DONE    = 2'd3
+  // One-hot states, so that the execute bit is a single flop that a core
+  // reset can only lower. It is the load enable of the response registers,
+  // which carry no reset.
+  typedef enum logic [2:0] {
+    ACCESS_IDLE    = 3'b000,
+    ACCESS_SELECT  = 3'b001,
+    ACCESS_EXECUTE = 3'b010,
+    ACCESS_DONE    = 3'b100
   } access_state_e;
+
+  localparam int unsigned EXECUTE_BIT = 1;
 
   access_state_e access_state;
   logic          request_seen;
@@ -123,30 +128,32 @@ module lps_csr_core
       .q    (request_seen)
   );
 
+  // ack rises one cycle after the response is loaded. A core reset can cut
+  // ack to a pulse that the APB side samples, and the response it then takes
+  // has settled.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_state <= ACCESS_IDLE;
       ack          <= 1'b0;
     end else begin
       case (access_state)
-        ACCESS_IDLE:   if (request_seen) access_state <= ACCESS_SELECT;
-        ACCESS_SELECT: if (select_done) access_state <= ACCESS_EXECUTE;
-        ACCESS_EXECUTE: begin
-          access_state <= ACCESS_DONE;
-          ack          <= 1'b1;
-        end
+        ACCESS_IDLE:    if (request_seen) access_state <= ACCESS_SELECT;
+        ACCESS_SELECT:  if (select_done) access_state <= ACCESS_EXECUTE;
+        ACCESS_EXECUTE: access_state <= ACCESS_DONE;
         ACCESS_DONE: begin
           if (!request_seen) begin
             access_state <= ACCESS_IDLE;
             ack          <= 1'b0;
+          end else begin
+            ack <= 1'b1;
           end
         end
-        default:       access_state <= ACCESS_IDLE;
+        default:        access_state <= ACCESS_IDLE;
       endcase
     end
   end
 
-  assign execute = (access_state == ACCESS_EXECUTE);
+  assign execute = access_state[EXECUTE_BIT];
 
   // Port registers are read in the phase in which engine A samples its
   // requests, so that CREDIT and the audit bits match what that sampling saw.
@@ -479,18 +486,21 @@ module lps_csr_core
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_rdata_q   <= '0;
-      response_rdata <= '0;
-      response_err   <= 1'b0;
+      port_rdata_q <= '0;
     end else begin
       if (access_state == ACCESS_SELECT) port_rdata_q <= port_rdata;
-      if (execute) begin
-        response_err <= !(global_hit || port_hit) || ctrl_range_err;
-        if (access_write || !(global_hit || port_hit)) begin
-          response_rdata <= '0;
-        end else begin
-          response_rdata <= global_hit ? global_rdata : port_rdata_q;
-        end
+    end
+  end
+
+  // The response is read by the APB side, so a core reset must not clear it
+  // while that side takes it.
+  always_ff @(posedge clk) begin
+    if (execute) begin
+      response_err <= !(global_hit || port_hit) || ctrl_range_err;
+      if (access_write || !(global_hit || port_hit)) begin
+        response_rdata <= '0;
+      end else begin
+        response_rdata <= global_hit ? global_rdata : port_rdata_q;
       end
     end
   end
@@ -521,6 +531,15 @@ module lps_csr_core
 
   a_response_stable :
   assert property (disable iff (!rst_n) ack ##1 ack |-> $stable(response));
+
+  a_response_only_on_execute :
+  assert property (disable iff (!rst_n) !$past(execute) |-> $stable(response));
+
+  a_ack_after_response :
+  assert property (disable iff (!rst_n) $rose(ack) |-> $past(access_state == ACCESS_DONE));
+
+  a_access_state_one_hot :
+  assert property (disable iff (!rst_n) $onehot0(access_state));
 
   a_ctrl_rtt_range :
   assert property (disable iff (!rst_n)

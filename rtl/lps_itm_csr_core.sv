@@ -90,12 +90,17 @@ module lps_itm_csr_core
   // Access sequencer
   // ===========================================================================
 
-  typedef enum logic [1:0] {
-    ACCESS_IDLE    = 2'd0,
-    ACCESS_SELECT  = 2'd1,
-    ACCESS_EXECUTE = 2'd2,
-    ACCESS_DONE    = 2'd3
+  // One-hot states, so that the execute bit is a single flop that a core
+  // reset can only lower. It is the load enable of the response register,
+  // which carries no reset.
+  typedef enum logic [2:0] {
+    ACCESS_IDLE    = 3'b000,
+    ACCESS_SELECT  = 3'b001,
+    ACCESS_EXECUTE = 3'b010,
+    ACCESS_DONE    = 3'b100
   } access_state_e;
+
+  localparam int unsigned EXECUTE_BIT = 1;
 
   access_state_e access_state;
   logic          request_seen;
@@ -112,31 +117,33 @@ module lps_itm_csr_core
       .q    (request_seen)
   );
 
+  // ack rises one cycle after the response is loaded. A core reset can cut
+  // ack to a pulse that the APB side samples, and the response it then takes
+  // has settled.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       access_state <= ACCESS_IDLE;
       ack          <= 1'b0;
     end else begin
       case (access_state)
-        ACCESS_IDLE:   if (request_seen) access_state <= ACCESS_SELECT;
-        ACCESS_SELECT: access_state <= ACCESS_EXECUTE;
-        ACCESS_EXECUTE: begin
-          access_state <= ACCESS_DONE;
-          ack          <= 1'b1;
-        end
+        ACCESS_IDLE:    if (request_seen) access_state <= ACCESS_SELECT;
+        ACCESS_SELECT:  access_state <= ACCESS_EXECUTE;
+        ACCESS_EXECUTE: access_state <= ACCESS_DONE;
         ACCESS_DONE: begin
           if (!request_seen) begin
             access_state <= ACCESS_IDLE;
             ack          <= 1'b0;
+          end else begin
+            ack <= 1'b1;
           end
         end
-        default:       access_state <= ACCESS_IDLE;
+        default:        access_state <= ACCESS_IDLE;
       endcase
     end
   end
 
   assign select  = (access_state == ACCESS_SELECT);
-  assign execute = (access_state == ACCESS_EXECUTE);
+  assign execute = access_state[EXECUTE_BIT];
 
   // ===========================================================================
   // Address decode
@@ -448,10 +455,10 @@ module lps_itm_csr_core
   // Response
   // ===========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      response <= '0;
-    end else if (execute) begin
+  // The response is read by the APB side, so a core reset must not clear it
+  // while that side takes it.
+  always_ff @(posedge clk) begin
+    if (execute) begin
       response.err   <= !mapped || write_err;
       response.rdata <= (access.write || !mapped) ? '0 : current;
     end
@@ -482,6 +489,15 @@ module lps_itm_csr_core
 
   a_response_stable :
   assert property (ack ##1 ack |-> $stable(response));
+
+  a_response_only_on_execute :
+  assert property (!$past(execute) |-> $stable(response));
+
+  a_ack_after_response :
+  assert property ($rose(ack) |-> $past(access_state == ACCESS_DONE));
+
+  a_access_state_one_hot :
+  assert property ($onehot0(access_state));
 
   // settings stay inside their ranges
   a_grant_delay_range :

@@ -24,3 +24,6 @@ yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 yosys check -assert -noinit
 
 yosys tee -o ${work_dir}/${top}_stat.txt stat -top ${top}_top
+
+# reset-domain crossings
+source [file join [file dirname [info script]] rdc.tcl]

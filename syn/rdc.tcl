@@ -16,7 +16,6 @@ set reset_pins  {+[ARST,ALOAD,CLR,SET]}
 set sel_file    ${work_dir}/${top}_rdc.sel
 set report_file ${work_dir}/${top}_rdc.txt
 
-# Objects of a selection, without the module prefix
 proc objects {args} {
   global module sel_file
   yosys select -write $sel_file {*}$args
@@ -39,19 +38,10 @@ proc flop_name {name} {
   return [string map {$driver$ ""} $name]
 }
 
-# Cone of a selection to a fixed point. The design is not cleaned, because
-# that takes most of a minute on a 64-port build, so every step also takes
-# in the aliases of the selected wires.
-proc cone {name step args} {
-  yosys select -set $name {*}$args
-  set size -1
-  while {[set now [llength [objects @$name]]] != $size} {
-    set size $now
-    yosys select -set $name @$name $step %a
-  }
-}
-
-# Nets split by driver, so that a source is named exactly
+# Cleaning merges the aliases, which a cone does not cross, and removes the
+# port buffers, which join unrelated bits. Nets are then split by driver so
+# that a cone names only the flops that drive it.
+yosys opt_clean
 yosys splitnets -driver
 yosys cd $module
 
@@ -62,15 +52,13 @@ yosys cd $module
 yosys select -set async {*}[lmap type $async_types {string cat t:$type}]
 
 foreach reset $resets {
-  cone net_$reset %co*:$stop w:$reset
-  yosys select -set $reset @net_$reset %co1:$reset_pins @async %i
+  yosys select -set $reset w:$reset %co*:$stop %co1:$reset_pins @async %i
 }
 
-# A reset that comes from a reset synchronizer or other flops is traced back
-# through their reset pins.
+# reset synchronizers and reset logic
 foreach net [objects @async @rst_n @presetn %u %d %x:$reset_pins @async %d] {
-  cone trace %ci*:-\[CLK,D,EN,AD,SRST\]:$reset_stop w:[quote $net]
-  set ports [objects @trace {*}[lmap reset $resets {string cat w:$reset}] %u %i]
+  set ports [objects w:[quote $net] %ci*:-\[CLK,D,EN,AD,SRST\]:$reset_stop \
+                 {*}[lmap reset $resets {string cat w:$reset}] %u %i]
   if {[llength $ports] != 1} {
     error "rdc: reset net $net comes from [llength $ports] reset ports"
   }
@@ -95,9 +83,10 @@ yosys select -set exempt @async a:src=*lps_sync.sv* %i c:*.stage\[0\] %i
 # crossings
 # -----------------------------------------------------------------------------
 
-# Cones are taken from the side with fewer flops: backward from its own
-# destinations and forward from its sources into the other side. Only
-# destinations found this way are traced one by one.
+# The cones are taken from the side with fewer flops, backward from its
+# destinations and forward from its sources, because the cones of the other
+# side cover most of the design. Only destinations found this way are traced
+# one by one.
 if {$count(rst_n) < $count(presetn)} {
   set small rst_n
   set large presetn
@@ -106,24 +95,24 @@ if {$count(rst_n) < $count(presetn)} {
   set large rst_n
 }
 
-cone back %ci*:$stop @$small @exempt %d %x:$inputs @$small %d
-if {[objects @back %ci1:+\[Q\] @$large w:$large %u %i] ne {}} {
+set candidates {}
+if {[objects @$small @exempt %d %x:$inputs @$small %d %ci*:$stop \
+         %ci1:+\[Q\] @$large w:$large %u %i] ne {}} {
   set candidates [objects @$small @exempt %d]
-} else {
-  set candidates {}
 }
-cone forward %co*:$stop @$small %x:+\[Q\] @$small %d w:$small %u
-lappend candidates {*}[objects @forward %co1:$inputs @$large %i @exempt %d]
+lappend candidates {*}[objects @$small %x:+\[Q\] @$small %d w:$small %u \
+                           %co*:$stop %co1:$inputs @$large %i @exempt %d]
 
 set small_flops [objects @$small]
 set findings {}
 foreach destination $candidates {
   set own [expr {$destination in $small_flops ? $small : $large}]
   set other [expr {$own eq $small ? $large : $small}]
-  cone back %ci*:$stop c:[quote $destination] %x:$inputs c:[quote $destination] %d
-  foreach source [objects @back %ci1:+\[Q\] @$other w:$other %u %i] {
-    lappend findings [format "%-56s %-8s %-56s %s" \
-                          [flop_name $destination] $own [flop_name $source] $other]
+  set flop c:[quote $destination]
+  foreach source [objects $flop %x:$inputs $flop %d %ci*:$stop \
+                      %ci1:+\[Q\] @$other w:$other %u %i] {
+    lappend findings [format "%-48s %-8s %-48s %s" [flop_name $destination] \
+                          $own [flop_name $source] $other]
   }
 }
 
@@ -134,11 +123,12 @@ yosys cd ..
 # -----------------------------------------------------------------------------
 
 set handle [open $report_file w]
-puts $handle [format "%-56s %-8s %-56s %s" destination reset source reset]
+puts $handle [format "%-48s %-8s %-48s %s" destination reset source reset]
 foreach line $findings {
   puts $handle $line
 }
-puts $handle "flops: rst_n $count(rst_n), presetn $count(presetn), crossings [llength $findings]"
+puts $handle "flops: rst_n $count(rst_n), presetn $count(presetn),\
+              crossings [llength $findings]"
 close $handle
 file delete $sel_file
 

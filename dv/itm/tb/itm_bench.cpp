@@ -22,9 +22,14 @@ constexpr int kLinkUp = 3;              // lps_link_state_e LINK_UP
 constexpr long kBringUpLimit = 1200;    // slots
 constexpr long kReadyLimit = 4000;      // slots
 constexpr int kSelectSlack = 8;         // slots after the last enable candidate
-constexpr long kCandidates = 24;        // enable slots tried at most
+constexpr long kCandidates = 32;        // enable slots tried at most
 constexpr long kQuietSlots = 64;        // slots without progress before the drop counters are read
 constexpr long kCoreResetSlots = 10;    // rst_n low during traffic
+constexpr uint64_t kPclkSetup = 50;     // ps, a reset change this close to a pclk edge may miss it
+constexpr long kCoreSeenFrom = 3;       // pclk edge after rst_n falls that shows the core in reset
+constexpr long kCoreSeenUntil = 4;      // pclk edge after rst_n rises that shows it out of reset
+constexpr long kApbTakeFrom = 6;        // first pclk edge after presetn rises that takes an access
+constexpr long kApbQuiet = 16;          // idle pclk edges before a write cut by an APB reset
 constexpr long kSnapshotRotation = 256;  // slots in which every VOQ is reported once
 
 // registers
@@ -169,6 +174,7 @@ void Bench::advance() {
     pclk_ = !pclk_;
     top_->pclk = pclk_;
     next_pclk_ += spec_.pclk_half;
+    if (pclk_) ++pclk_rises_;
   }
   top_->eval();
 
@@ -201,6 +207,17 @@ void Bench::advance() {
 void Bench::run_slots(long slots) {
   const long until = grid_slot_ + slots;
   while (grid_slot_ < until && !stop_) advance();
+}
+
+// A reset changed now. The pclk edges after it are counted from 1, and a
+// change just before an edge may be seen one edge later.
+Bench::ResetEdge Bench::reset_edge() const {
+  const uint64_t next_rise = pclk_ ? next_pclk_ + spec_.pclk_half : next_pclk_;
+  return {pclk_rises_, next_rise - now_ < kPclkSetup};
+}
+
+void Bench::wait_edges_after(const ResetEdge& change, long edges) {
+  while (edges_after(change) < edges && !stop_) advance();
 }
 
 void Bench::reset_both() {
@@ -237,7 +254,7 @@ void Bench::reset_core() {
   }
   top_->rst_n = 0;
   top_->eval();
-  const uint64_t asserted = now_;
+  const ResetEdge fall = reset_edge();
   core_in_reset_ = true;
   card_ready_ = false;
   cycle_ = -1;
@@ -279,7 +296,7 @@ void Bench::reset_core() {
 #endif
 
   const long held_from = grid_slot_;
-  if (!accesses.empty()) core_reset_accesses(asserted);
+  if (!accesses.empty()) core_reset_accesses(fall);
   run_slots(held_from + kCoreResetSlots - grid_slot_);
   release_pending_ = true;
   while (core_in_reset_) advance();
@@ -291,31 +308,41 @@ void Bench::reset_core() {
   for (const ResetAccess& access : accesses) reg_read(access.address);
 }
 
-// Every access while rst_n is low answers pslverr without waiting for the
-// core. The synchronizer shows the reset by the second pclk edge after rst_n
-// falls, so the access cut by it ends by the third.
-void Bench::core_reset_accesses(uint64_t asserted) {
+// The APB side shows the core in reset from the third pclk edge after rst_n
+// falls. The access waiting then ends with pslverr on the fourth edge, unless
+// the core answered it before, and every later one ends with pslverr and no
+// wait state.
+void Bench::core_reset_accesses(const ResetEdge& fall) {
   const uint64_t period = 2 * spec_.pclk_half;
   const std::vector<ResetAccess>& accesses = spec_.core_reset_accesses;
+  const long cut_edge = kCoreSeenFrom + 1;
   long wait_max = 0;
   for (size_t k = 0; k < accesses.size() && !stop_; ++k) {
     const ResetAccess& access = accesses[k];
     if (k > 0) apb_.start(access.write, access.address, access.data);
     while (!apb_.result().done && !stop_) advance();
     const tb::ApbResult result = apb_.result();
+    const long edge = edges_after(fall);
     const std::string what = (access.write ? "write of " + hex(access.data) + " to " : std::string("read of ")) +
                              hex(access.address) + (k == 0 ? " waiting at the core reset" : " during the core reset");
-    if (result.timeout) fail("apb", what + " timed out");
-    else if (!result.error) fail("apb", what + " completed without pslverr");
-    if (result.timeout) continue;
-    const long waits = static_cast<long>((result.ready_edge - result.setup_edge) / period) - 1;
-    const long edge = result.ready_edge > asserted ? static_cast<long>((result.ready_edge - asserted) / period) + 1 : 0;
+    if (result.timeout) {
+      fail("apb", what + " timed out");
+      continue;
+    }
     if (k == 0) {
+      const bool on_time = edge == cut_edge || (fall.near_edge && edge == cut_edge + 1);
+      const bool answered = !result.error && edge <= cut_edge + (fall.near_edge ? 1 : 0);
       figure("access cut by the core reset", std::string(result.error ? "pslverr" : "no pslverr") + " on pclk edge " +
                                                  std::to_string(edge) + " after rst_n fell");
-      if (edge > 3) fail("apb", what + " ended on pclk edge " + std::to_string(edge) + " after rst_n fell");
+      if (result.error && !on_time)
+        fail("apb", what + " answered pslverr on pclk edge " + std::to_string(edge) + " after rst_n fell, not " +
+                        std::to_string(cut_edge));
+      else if (!result.error && !answered)
+        fail("apb", what + " completed without pslverr on pclk edge " + std::to_string(edge) + " after rst_n fell");
     } else {
+      const long waits = static_cast<long>((result.ready_edge - result.setup_edge) / period) - 1;
       wait_max = std::max(wait_max, waits);
+      if (!result.error) fail("apb", what + " completed without pslverr");
       if (waits > 0) fail("apb", what + " took " + std::to_string(waits) + " wait states");
     }
   }
@@ -324,16 +351,12 @@ void Bench::core_reset_accesses(uint64_t asserted) {
                                                  std::to_string(wait_max) + " wait states");
 }
 
-// The APB side sees the release on the second pclk edge after it, so the
-// first access is placed on the bus for the cycle that follows. It and a
-// read of every register the refused accesses named must give the reset
-// values that the reference model holds.
+// The APB side shows the core out of reset from the fourth pclk edge after
+// the release, so the first access has its setup phase sampled by the fifth.
+// It and a read of every register the refused accesses named must give the
+// reset values that the reference model holds.
 void Bench::core_release_accesses() {
-  for (int rises = 0; rises < 2 && !stop_;) {
-    const bool low = !pclk_;
-    advance();
-    if (low && pclk_) ++rises;
-  }
+  wait_edges_after(core_release_, kCoreSeenUntil + (core_release_.near_edge ? 1 : 0));
   const uint32_t address = spec_.core_reset_accesses[0].address;
   apb_.start_now(false, address, 0);
   const long first = cycle_;
@@ -463,10 +486,37 @@ void Bench::traffic_write(const RegisterWrite& write) {
 }
 
 // An APB reset alone during traffic: pready and irq low while presetn is
-// low, and an access in the first cycle after it completes normally.
+// low, and an access in the first cycle after it completes normally. The
+// port takes that access no earlier than the sixth pclk edge after the
+// release, so pready is sampled high on the seventh at the earliest.
 void Bench::reset_apb() {
   figure("APB reset at slot", std::to_string(grid_slot_));
-  while (pclk_) advance();
+
+  // write waiting for the core
+  const RegisterWrite& write = spec_.apb_reset_access;
+  const long write_first = cycle_;
+  long write_end = -1;
+  bool write_done = false;
+  if (spec_.apb_reset_write) {
+#ifdef LPS_ITM_MODEL
+    if (spec_.apb_reset_late)
+      model_call([=](itm::CardModel& model) {
+        model.observe_write_start(static_cast<uint64_t>(write_first), write.address, write.data);
+      });
+#endif
+    wait_edges_after({pclk_rises_, false}, kApbQuiet);
+    apb_.start(true, write.address, write.data);
+    while (!(top_->psel && top_->penable) && !stop_) advance();
+    if (spec_.apb_reset_late) {
+      const long rises = pclk_rises_;
+      while ((pclk_rises_ == rises || pclk_) && !stop_) advance();
+    }
+    write_done = apb_.result().done;
+    write_end = cycle_;
+  } else {
+    while (pclk_) advance();
+  }
+
   top_->presetn = 0;
   top_->eval();
   apb_in_reset_ = true;
@@ -485,13 +535,19 @@ void Bench::reset_apb() {
   apb_.start_now(false, kStatus, 0);
   apb_release_pending_ = true;
   while (apb_in_reset_) advance();
+  const ResetEdge release{pclk_rises_, false};
   const long first = cycle_;
   do advance();
-  while (!apb_.result().done);
+  while (!apb_.result().done && !stop_);
   const tb::ApbResult result = apb_.result();
+  const long edge = edges_after(release);
   if (result.error || result.timeout) fail("apb", "STATUS read in the first cycle after the APB reset failed");
-#ifdef LPS_ITM_MODEL
+  figure("first access after the APB reset", "pready on pclk edge " + std::to_string(edge) + " after the release");
+  if (edge <= kApbTakeFrom)
+    fail("apb", "STATUS read in the first cycle after the APB reset completed on pclk edge " + std::to_string(edge) +
+                    " after the release");
   const long last = cycle_;
+#ifdef LPS_ITM_MODEL
   const uint32_t value = result.rdata;
   if (!result.error && !result.timeout)
     model_call([=](itm::CardModel& model) {
@@ -500,6 +556,29 @@ void Bench::reset_apb() {
 #else
   (void)first;
 #endif
+  if (!spec_.apb_reset_write) return;
+
+  // A write taken on the last pclk edge before presetn fell is dropped, and
+  // one taken earlier is carried out before the port takes the next access.
+  const bool carried = spec_.apb_reset_late;
+  figure("write cut by the APB reset", std::string(write_done ? "completed before presetn fell" :
+                                                    carried   ? "taken before the last edge, carried out" :
+                                                                "taken on the last edge, dropped"));
+  if (!model_on()) fail("model", "the write cut by the APB reset is judged by the reference model only");
+#ifdef LPS_ITM_MODEL
+  const long write_last = write_done ? write_end : last;
+  if (carried || write_done)
+    model_call([=](itm::CardModel& model) {
+      model.observe_write(static_cast<uint64_t>(write_first), static_cast<uint64_t>(write_last), write.address,
+                          write.data);
+    });
+#else
+  (void)last;
+  (void)write_first;
+  (void)write_end;
+#endif
+  if ((carried || write_done) && write.address == kIrqEnable) irq_enable_ = write.data & kIrqBits;
+  reg_read(write.address);
 }
 
 tb::ApbResult Bench::transfer(bool write, uint32_t address, uint32_t data) {
@@ -562,8 +641,8 @@ tb::ApbResult Bench::model_write(uint32_t address, uint32_t data) {
 }
 
 void Bench::configure() {
-  // the APB side sees the core leave reset through a synchronizer
-  for (int k = 0; k < 64; ++k) advance();
+  // core out of reset on the APB side
+  wait_edges_after(core_release_, kCoreSeenUntil + (core_release_.near_edge ? 1 : 0));
 
   reg_write(kGrantDelay, static_cast<uint32_t>(grant_delay_));
   reg_write(kDramBaseLo, static_cast<uint32_t>(spec_.dram_base) & 0xFFFFF000u);
@@ -675,6 +754,7 @@ void Bench::clk_fall() {
     release_pending_ = false;
     top_->rst_n = 1;
     core_in_reset_ = false;
+    core_release_ = reset_edge();
     cycle_ = -1;
     slot_ = -1;
     if (!grid_started_) {

@@ -57,7 +57,14 @@ class Bench {
   void reset_both();
   void reset_apb();
   void reset_core();
-  void core_reset_accesses(uint64_t asserted);
+  struct ResetEdge {
+    long rises = 0;               // pclk rising edges before the change
+    bool near_edge = false;       // changed within the setup time of the next edge
+  };
+  ResetEdge reset_edge() const;
+  long edges_after(const ResetEdge& change) const { return pclk_rises_ - change.rises; }
+  void wait_edges_after(const ResetEdge& change, long edges);
+  void core_reset_accesses(const ResetEdge& fall);
   void core_release_accesses();
   void reset_scheduler();
   void traffic_write(const RegisterWrite& write);
@@ -143,6 +150,8 @@ class Bench {
   uint64_t next_pclk_ = 0;
   bool clk_ = false;
   bool pclk_ = false;
+  long pclk_rises_ = 0;
+  ResetEdge core_release_;        // last rise of rst_n
   bool core_in_reset_ = true;
   bool release_pending_ = false;
   bool apb_in_reset_ = true;

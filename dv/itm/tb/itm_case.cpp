@@ -217,6 +217,19 @@ CaseSpec load_case(const std::string& path) {
       const std::string domain = line.word();
       if (domain == "apb") {
         spec.apb_reset_at = line.integer();
+        if (line.more()) {
+          if (line.word() != "during" || line.word() != "write") line.fail("APB reset takes during write REG VALUE");
+          const std::string name = line.word();
+          const auto entry = kTrafficWritable.find(name);
+          if (entry == kTrafficWritable.end() || name == "LOCK_LOSS" || name == "IRQ_STATUS" || name == "VOQ_SEL")
+            line.fail("register " + name + " is not written at an APB reset");
+          spec.apb_reset_write = true;
+          spec.apb_reset_access = {entry->second, static_cast<uint32_t>(line.integer())};
+          if (line.more()) {
+            if (line.word() != "late") line.fail("APB reset write ends with late or nothing");
+            spec.apb_reset_late = true;
+          }
+        }
       } else if (domain == "core") {
         spec.core_reset_at = line.integer();
         if (line.more()) {

@@ -137,6 +137,9 @@ struct CaseSpec {
 
   uint64_t pclk_half = 5000;      // ps, 100 MHz
   long apb_reset_at = -1;         // traffic slot of an APB reset alone
+  bool apb_reset_write = false;   // a write waits for the core when presetn falls
+  bool apb_reset_late = false;    // that write was taken before the last pclk edge
+  RegisterWrite apb_reset_access;
   long core_reset_at = -1;        // traffic slot of a core reset alone
   int core_reset_delay = 0;       // GRANT_DELAY after the core reset, 0 to keep it
   std::vector<ResetAccess> core_reset_accesses;  // the first is on the bus when rst_n falls

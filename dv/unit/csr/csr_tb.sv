@@ -18,6 +18,10 @@ module csr_tb #(
   localparam int unsigned COUNT_MAX = 65535;
   localparam int unsigned WAIT_LIMIT = 400;
 
+  // pclk edges after a core reset edge at which the APB port has seen it
+  localparam int unsigned CORE_FALL_EDGES = 4;
+  localparam int unsigned CORE_RISE_EDGES = 4;
+
   // release 1.0, engines, ports as two decimal digits
   localparam logic [31:0] BUILD_ID = {8'h4C, 4'd1, 4'd0, 8'(ENGINES), 8'h08};
 
@@ -191,6 +195,12 @@ module csr_tb #(
   logic        [31:0] read_data;
   logic               access_err;
   int unsigned        access_waits;
+  int unsigned        pclk_edges;
+  int unsigned        setup_edge;
+
+  initial pclk_edges = 0;
+
+  always @(posedge pclk) pclk_edges++;
 
   // The bus is driven with blocking assignments 1 ps after a pclk edge,
   // because Verilator did not apply a nonblocking idle and setup given in one
@@ -205,13 +215,14 @@ module csr_tb #(
   task automatic apb_setup(input logic write, input logic [13:0] addr, input logic [31:0] data,
                            input logic [3:0] strobes);
     #1;
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = write;
-    paddr   = addr;
-    pwdata  = write ? data : random32();
-    pstrb   = write ? strobes : 4'b0000;
-    pprot   = 3'(random32());
+    setup_edge = pclk_edges + 1;
+    psel       = 1'b1;
+    penable    = 1'b0;
+    pwrite     = write;
+    paddr      = addr;
+    pwdata     = write ? data : random32();
+    pstrb      = write ? strobes : 4'b0000;
+    pprot      = 3'(random32());
   endtask
 
   // Called at or just after a pclk edge, and returns just after the
@@ -973,29 +984,40 @@ module csr_tb #(
     check_all_registers("unmapped");
   endtask
 
-  // A write of LINK_CFG is placed in flight and the core is reset under it.
-  // core reset in the access phase of a set-up access
+  // ===========================================================================
+  // Resets of one domain
+  // ===========================================================================
+
+  // Core reset in the access phase of a set-up access. The access completes
+  // with pslverr at the fourth pclk edge after rst_n falls.
   task automatic reset_under_access(input string name);
+    int unsigned edges;
     @(posedge pclk);
     #1;
     penable = 1'b1;
     #(CLK_HALF / 3);
     rst_n = 1'b0;
-    access_waits = 0;
+    edges = 0;
     forever begin
       @(posedge pclk);
-      if (pready) break;
-      access_waits++;
-      if (access_waits == WAIT_LIMIT) break;
+      edges++;
+      if (pready || edges == WAIT_LIMIT) break;
     end
     check({name, " pslverr"}, 32'(pslverr), 1);
-    check({name, " completes at once"}, 32'(access_waits <= 1), 1);
+    check({name, " edge of pready"}, edges, CORE_FALL_EDGES);
     #1;
     apb_idle();
   endtask
 
+  // Holds until the APB port has seen the release of rst_n, so that the setup
+  // phase of the next access is sampled at the first edge after that.
+  task automatic wait_core_release_seen(input int unsigned release_edge);
+    while (pclk_edges < release_edge + CORE_RISE_EDGES) @(posedge pclk);
+  endtask
+
   task automatic test_core_reset_mid_access();
-    logic [31:0] value;
+    logic        [31:0] value;
+    int unsigned        release_edge;
 
     write_reg(ADDR_LINK_CFG, 32'h0011_2233);
     expected_link_cfg = 32'h0011_2233;
@@ -1016,19 +1038,21 @@ module csr_tb #(
     end
     check("pready low in core reset", 32'(pready), 0);
 
-    // release, then access in the first cycle after the synchronizer clears
+    // release, then access in the first cycle after the port has seen it
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    release_edge = pclk_edges;
     expect_reset_values();
-    repeat (2) @(posedge pclk);
+    wait_core_release_seen(release_edge);
     read_check(ADDR_LINK_CFG, LINK_CFG_RESET);
     check_all_registers("after core reset");
   endtask
 
   // The bus is left idle until the previous handshake has returned to rest, so
-  // that the read below is taken by the core side and then waits for its
-  // answer when the core reset arrives.
+  // that the read below waits for the core when the core reset arrives.
   task automatic test_core_reset_waiting_access();
+    int unsigned release_edge;
+
     apb_idle();
     repeat (8) @(posedge clk);
     repeat (4) @(posedge pclk);
@@ -1038,23 +1062,49 @@ module csr_tb #(
 
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    release_edge = pclk_edges;
     expect_reset_values();
-    repeat (2) @(posedge pclk);
+    wait_core_release_seen(release_edge);
     read_check(ADDR_CTRL, expected_ctrl | {15'd0, rtt_pending, 16'd0});
   endtask
 
-  // The setup sampled on the first pclk edge after the release still sees the
-  // core in reset. The access after it is the first one after the clear.
+  // Accesses back to back from a short core reset. Those whose setup phase is
+  // sampled up to the third pclk edge after rst_n falls complete with pslverr
+  // at the fourth edge. Later ones up to the fourth edge after the release
+  // complete at once with pslverr, and the first one after that completes
+  // normally.
   task automatic test_core_reset_release();
+    int unsigned fall_edge;
+    int unsigned release_edge;
+    int unsigned accesses;
+    int unsigned done_edge;
+
     #(CLK_HALF / 3);
     rst_n = 1'b0;
+    fall_edge = pclk_edges;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
+    release_edge = pclk_edges;
     expect_reset_values();
-    apb_access(1'b0, ADDR_BUILD_ID, '0, 4'b0000);
-    check("access at core reset release pslverr", 32'(access_err), 1);
-    check("access at core reset release at once", access_waits, 0);
-    read_check(ADDR_BUILD_ID, BUILD_ID);
+    accesses = 0;
+    do begin
+      apb_access(1'b0, ADDR_BUILD_ID, '0, 4'b0000);
+      accesses++;
+      done_edge = setup_edge + 1 + access_waits;
+      if (setup_edge <= fall_edge + CORE_FALL_EDGES - 1) begin
+        check("access in the core reset fall pslverr", 32'(access_err), 1);
+        check("access in the core reset fall edge of pready", done_edge - fall_edge,
+              CORE_FALL_EDGES);
+      end else if (setup_edge <= release_edge + CORE_RISE_EDGES) begin
+        check($sformatf("access at edge %0d after core release pslverr", setup_edge - release_edge),
+              32'(access_err), 1);
+        check("access before the release is seen at once", access_waits, 0);
+      end else begin
+        check("first access after the release is seen pslverr", 32'(access_err), 0);
+        check("first access after the release is seen", read_data, BUILD_ID);
+      end
+    end while (setup_edge <= release_edge + CORE_RISE_EDGES && accesses < 10);
+    check("accesses until the core release is seen", 32'(accesses > 1), 1);
   endtask
 
   // A write is in flight when presetn is asserted. It may be carried out or
@@ -1122,6 +1172,53 @@ module csr_tb #(
     expected_irq_enable = '0;
   endtask
 
+  // presetn falls in the cycle in which a write is taken, at several points of
+  // that cycle, and once in the next cycle. The write is dropped in the first
+  // case and carried out in the second, no other register changes, and an
+  // access in the first cycle after the release completes normally.
+  task automatic test_apb_reset_at_start();
+    int unsigned offsets[5];
+    logic [31:0] old_quantum;
+    logic [31:0] new_quantum;
+    logic [31:0] port_ctrl;
+    int unsigned port;
+
+    offsets = '{1, pclk_half / 2, pclk_half, 2 * pclk_half - 2, 3 * pclk_half};
+    foreach (offsets[o]) begin
+      port        = random_below(P);
+      old_quantum = random32() & QUANTUM_MASK;
+      new_quantum = random32() & QUANTUM_MASK;
+      port_ctrl   = random32() & PORT_CTRL_MASK;
+
+      // the previous write carries other data to another address
+      write_reg(port_addr(port, OFFSET_QUANTUM), old_quantum);
+      write_reg(port_addr(port, OFFSET_PORT_CTRL), port_ctrl);
+      expected_port_ctrl[port] = port_ctrl;
+
+      // handshake at rest, so that the port takes the access at its setup
+      repeat (8) @(posedge clk);
+      repeat (8) @(posedge pclk);
+      apb_setup(1'b1, port_addr(port, OFFSET_QUANTUM), new_quantum, 4'b1111);
+      @(posedge pclk);
+      #1;
+      penable = 1'b1;
+      if (offsets[o] > 1) #(offsets[o] - 1);
+      presetn = 1'b0;
+      apb_idle();
+      repeat (2) @(posedge pclk);
+      presetn <= 1'b1;
+
+      apb_access(1'b0, port_addr(port, OFFSET_QUANTUM), '0, 4'b0000);
+      check($sformatf("read after APB reset at start +%0d pslverr", offsets[o]), 32'(access_err),
+            0);
+      expected_quantum[port] = offsets[o] < 2 * pclk_half ? old_quantum : new_quantum;
+      check($sformatf("write cut by APB reset at +%0d", offsets[o]), read_data,
+            expected_quantum[port]);
+      check_core_outputs($sformatf("APB reset at start +%0d", offsets[o]));
+    end
+    check_all_registers("APB reset at start");
+  endtask
+
   // the first cycle after presetn is released with the core idle
   task automatic test_apb_reset_idle();
     apb_idle();
@@ -1183,6 +1280,7 @@ module csr_tb #(
       test_core_reset_waiting_access();
       test_core_reset_release();
       test_apb_reset_mid_access();
+      test_apb_reset_at_start();
       test_apb_reset_idle();
     end
 

@@ -91,7 +91,7 @@ The make targets are listed in the following table. `synth`, `pnr`, `gls`,
 | Target | What it runs |
 |---|---|
 | `lint` | Verible format check of every RTL file with the settings in `rtl/lps_format.flags`, then Verilator `-Wall` with the waivers of `rtl/lps_lint.vlt` and slang on the shipped builds of both blocks |
-| `elab` | slang undriven checks, then Yosys elaboration with latch, loop and driver checks, on the shipped builds of both blocks |
+| `elab` | slang undriven checks, then Yosys elaboration with latch, loop and driver checks, on the shipped builds of both blocks. A reset-domain check (`syn/rdc.tcl`) then fails when the combinational D, enable or synchronous-reset cone of a flop reset by `rst_n` or `presetn` holds a flop cleared by the other reset, or the other reset as data, except at the first stage of an `lps_sync`, and lists each case in `$(BUILD)/elab/lps_BUILD_rdc.txt` |
 | `test` | Unit tests (CRC, RAM wrappers on their own models and on the fake-macro models, register block, link receiver, VOQ image, matching engine, ITM packer and queue manager), the self-tests of both reference models, the top-level cases of every build of both blocks, the system cases of the scheduler with ITM cards and the mutants |
 | `test-top-BUILD` | The top-level cases of one scheduler build (iq8, cioq8, iq64, cioq2) |
 | `test-itm-top-BUILD` | The top-level cases of one ITM build (itm_iq8, itm_cioq8, itm_iq, itm_cioq2) |
