@@ -291,6 +291,68 @@ The cases found after the first landing are listed in the following table.
      - ``irq`` is synchronized into the ``pclk`` domain and is low while
        ``presetn`` is low (section 12).
      - Cases ``hunt_irq_apb_reset_p8`` and ``hunt_irq_apb_reset_c8``.
+   * - 32
+     - CIOQ2 with an input at *r* = 0 whose ring partner reads in phase 1,
+       after its echo or while it clears a backlog of positions. The fixed
+       turn gave phase 1 to the even input, so the first pick of the odd
+       input slipped, its snapshot was served after engine B's commit and a
+       grant B differed from section 9.2.
+     - Medium
+     - A ring read of the position of the current slot goes ahead of the
+       turn. Two such reads name one row (section 7.3).
+     - Cases ``ring_turn_bringup_c8``, ``ring_turn_backlog_c8`` and
+       ``ring_turn_ports_c8``, unit sequences ``zero-rtt-echo-wren`` and
+       ``zero-rtt-backlog-kestrel``, assertion ``a_ring_now_granted``.
+   * - 33
+     - ``presetn`` falling in the setup window of the ``pclk`` edge that
+       starts an access. The request flop, reset by ``rst_n``, could capture
+       1 while the held operands captured a mix of two accesses, so the core
+       carried out an access that no master issued.
+     - High
+     - Each reset reaches the flops of the other reset domain only through
+       ``lps_sync``. The request is raised from a synchronized APB request,
+       and the held operands are loaded by a start that ``presetn`` can only
+       lower (sections 2.2 and 12). The card's register block has the same
+       fix.
+     - The reset-domain check of ``make elab`` (``syn/rdc.tcl``), which
+       reports 13 crossings per build on the previous register blocks. The
+       register-block unit testbench drops ``presetn`` at four points of the
+       cycle in which a write is taken. Cases ``apb_reset_p8``,
+       ``apb_reset_c8``, ``hunt_apb_cut_*``, ``hunt_apb_carry_*`` and
+       ``itm_apb_reset_*``.
+   * - 34
+     - ``rst_n`` falling in the setup window of a ``pclk`` edge while an
+       access waits. ``pready``, ``pslverr`` and ``prdata`` were selected by
+       flops cleared by ``rst_n`` and could resolve apart, giving ``pready``
+       without ``pslverr`` and mixed read data.
+     - High
+     - The APB state machine sees the core reset and the acknowledge only
+       through ``lps_sync``. The response registers carry no reset and are
+       loaded by one state bit (section 12).
+     - The reset-domain check of ``make elab``, the register-block unit
+       testbench and cases ``core_reset``, ``core_reset_c8`` and
+       ``hunt_reset_*``.
+   * - 35
+     - The release of ``rst_n`` and ``presetn`` was excluded from timing at
+       every stage, although every flop of the core must leave reset in the
+       same ``clk`` cycle (section 3.1).
+     - Medium
+     - Each reset port has the delays of a data port on its own clock, and
+       recovery and removal are checked in synthesis and at both layout
+       corners.
+     - ``make synth`` and ``make pnr`` (``syn/README.rst``, sections 4 and
+       5). The full-size tree is not laid out, see the known issues of the
+       README.
+   * - 36
+     - ``pclk`` was timed at 100 MHz although it may be faster than
+       ``clk``, ``irq`` was timed against ``clk`` and so not at all, and no
+       path between the two clocks had a delay bound.
+     - Medium
+     - ``pclk`` is signed off at 500 MHz (section 2.2), ``irq`` is timed
+       against ``pclk``, and every path between the clocks is bounded by one
+       period of its capturing clock.
+     - ``make pnr`` of ``csr_iq8`` and ``make synth`` (sections
+       ``crossings`` and ``irq`` of their reports).
 
 5. Review of the CIOQ2 Changes
 ==============================

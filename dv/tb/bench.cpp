@@ -24,11 +24,19 @@ constexpr int kPhases = 8;
 constexpr uint64_t kClkHalf = 1042;     // ps, 480 MHz
 constexpr uint64_t kPclkHalf = 5000;    // ps, 100 MHz
 constexpr uint64_t kPclkOffset = 1337;  // ps, keeps the two clocks apart
+constexpr uint64_t kPclkSetup = 50;     // ps, a reset change this close to a pclk rise may miss it
 constexpr int kVoqs = kPorts * kPorts * kClasses;
 constexpr long kBringUpLimit = 600;
 constexpr int kXbarBits = 7;
 constexpr int kWirePorts = 64;
 constexpr uint32_t kIrqBits = LPS_IRQ_LINK_DOWN_MASK | LPS_IRQ_FORCED_DOWN_MASK | LPS_IRQ_RTT_ERR_MASK;
+
+// reset crossing of the APB port, in pclk edges after the change
+constexpr long kCoreSeenFrom = 3;       // core shown in reset after rst_n falls
+constexpr long kCoreSeenUntil = 4;      // core shown in reset until after rst_n rises
+constexpr long kApbTakeFrom = 6;        // first edge that takes an access after presetn rises
+constexpr long kApbQuiet = 16;          // idle edges before a write cut by an APB reset
+constexpr long kHoldSlots = 64;         // LINK_DOWN hold after core reset
 
 uint32_t quantum_field(const std::array<int, kClasses>& quantum) {
   uint32_t value = 0;
@@ -264,6 +272,10 @@ void Bench::advance() {
   // APB outputs are sampled before the edge that ends the access cycle
   if (pclk_edge && !pclk_ && !apb_in_reset_)
     apb_.rising_edge(top_->pready, top_->prdata, top_->pslverr, time);
+  if (pclk_edge && !pclk_ && apb_in_reset_ && top_->pready && !pready_in_reset_) {
+    pready_in_reset_ = true;
+    fail("reset", "pready high while presetn is low, at " + std::to_string(time) + " ps");
+  }
 
   if (clk_edge) {
     clk_ = !clk_;
@@ -322,7 +334,8 @@ void Bench::clk_fall() {
     top_->rst_n = 1;
     core_in_reset_ = false;
     phase_ = 0;
-    if (prime_) prime_after_rises_ = pclk_rises_ + 2;
+    core_release_ = reset_edge();
+    if (prime_) prime_after_rises_ = pclk_rises_ + kCoreSeenUntil + (core_release_.near_edge ? 1 : 0);
     release_core();
   }
   if (phase_ == 0) {
@@ -352,6 +365,23 @@ void Bench::reset_both() {
   while (core_in_reset_) advance();
 }
 
+// A reset changed now. A change within the setup time of the next rise may
+// be seen one edge later.
+Bench::ResetEdge Bench::reset_edge() const {
+  const uint64_t next_rise = pclk_ ? next_pclk_ + kPclkHalf : next_pclk_;
+  return {pclk_rises_, next_rise - now_ < kPclkSetup};
+}
+
+long Bench::edges_after(const ResetEdge& change, uint64_t edge_time) const {
+  const long rise = static_cast<long>((edge_time - kPclkOffset) / (2 * kPclkHalf)) + 1;
+  return rise - change.rises;
+}
+
+void Bench::wait_core_seen() {
+  const long edges = kCoreSeenUntil + (core_release_.near_edge ? 1 : 0);
+  while (edges_after(core_release_) < edges && !stop_) advance();
+}
+
 // The access is on the pins, and the reset follows one clk cycle into its
 // access phase, while the access waits for the core through the synchronizers.
 void Bench::start_waiting_access(const ResetSpec& reset) {
@@ -361,22 +391,40 @@ void Bench::start_waiting_access(const ResetSpec& reset) {
 }
 
 void Bench::reset_core(const ResetSpec& reset) {
-  if (reset.during) start_waiting_access(reset);
+  bool error_predicted = false;
+  if (reset.during) {
+    error_predicted = reset.write ? registers_->decode(reset.address, reset.data, 0xF, model_cfg_).error
+                                  : registers_->type(reset.address) == lps::REG_UNMAPPED;
+    start_waiting_access(reset);
+  }
   top_->rst_n = 0;
   top_->eval();
+  const ResetEdge fall = reset_edge();
   core_in_reset_ = true;
   had_core_reset_ = true;
   ++epoch_;
   model_.reset();
+
+  // The waiting access ends with pslverr on the fourth edge after the fall,
+  // unless the core answered it before.
   if (reset.during) {
     while (!apb_.result().done && !stop_) advance();
     const ApbResult& result = apb_.result();
+    const long cut_edge = kCoreSeenFrom + 1;
+    const long latest = cut_edge + (fall.near_edge ? 1 : 0);
+    const long edge = edges_after(fall, result.ready_edge);
+    const bool cut = result.error && (edge == cut_edge || edge == latest);
+    const bool answered = result.error == error_predicted && edge <= latest;
     const std::string access = std::string(reset.write ? "write " : "read ") + hex32(reset.address);
-    if (result.timeout || !result.error)
+    const std::string when = " on pclk edge " + std::to_string(edge) + " after rst_n fell";
+    if (result.timeout)
+      fail("reset", access + " waiting for the core at the core reset timed out");
+    else if (!cut && !answered)
       fail("reset", access + " waiting for the core at the core reset " +
-                        (result.timeout ? "timed out" : "completed without pslverr"));
+                        (result.error ? "answered pslverr" : "completed without pslverr") + when +
+                        ", expected pslverr on edge " + std::to_string(cut_edge) + " or an answer before");
     else
-      figure("access cut by the core reset", access + " answered pslverr");
+      figure("access cut by the core reset", access + (result.error ? " answered pslverr" : " completed") + when);
   }
   run_cycles(40 + static_cast<long>(rng_() % 8));
   prime_access(kRtt << LPS_CTRL_R_SHIFT, -1, "core reset");
@@ -386,8 +434,9 @@ void Bench::reset_core(const ResetSpec& reset) {
 }
 
 // The access is placed on the pins for the first pclk cycle in which the
-// block must accept it: right at the APB release, or after the second pclk
-// edge that follows the core release.
+// block must accept it: right at the APB release, or after the fourth pclk
+// edge that follows the core release (the fifth when rst_n rose within the
+// setup time of an edge).
 void Bench::prime_access(uint32_t expected_ctrl, long after_rises, const std::string& which) {
   prime_ = true;
   prime_after_rises_ = after_rises < 0 ? std::numeric_limits<long>::max() : after_rises;
@@ -395,9 +444,9 @@ void Bench::prime_access(uint32_t expected_ctrl, long after_rises, const std::st
   prime_name_ = which;
 }
 
-void Bench::finish_primed_access() {
+ApbResult Bench::finish_primed_access() {
   while ((prime_ || !apb_.result().done) && !stop_) advance();
-  const ApbResult& result = apb_.result();
+  const ApbResult result = apb_.result();
   std::ostringstream text;
   text << "CTRL read in the first cycle after the " << prime_name_ << " at slot " << dut_slot_;
   if (result.timeout || result.error)
@@ -406,22 +455,36 @@ void Bench::finish_primed_access() {
     fail("reset", text.str() + " returned " + hex32(result.rdata) + " expected " + hex32(prime_expected_));
   else
     figure("first access after " + prime_name_, "completed, CTRL " + hex32(result.rdata));
+  return result;
 }
 
+// A write taken on the last pclk edge before presetn falls is dropped, and
+// one taken earlier is carried out. The port takes an access only when it
+// is idle, so the bus is left quiet before the write.
 void Bench::reset_apb(const ResetSpec& reset) {
-  // A control write cut short is carried out or dropped, so both are runs.
+  const bool write = reset.during && reset.write;
   lps::ModelConfig cfg = model_cfg_;
-  const bool control = reset.during && reset.write && model_register(reset.address, reset.data, cfg) && model_;
-  if (control) {
+  const bool carried = write && reset.late && model_register(reset.address, reset.data, cfg) && model_;
+  if (reset.during) {
+    const long quiet_from = pclk_rises_;
+    while (pclk_rises_ - quiet_from < kApbQuiet && !stop_) advance();
+  }
+  if (carried) {
     deferred_ = Deferred{};
     deferred_.active = true;
     deferred_.first = dut_slot_;
     deferred_.resolve_at = std::numeric_limits<long>::max();
     deferred_.cfg = cfg;
     deferred_.address = reset.address;
-    deferred_.may_drop = true;
   }
   if (reset.during) start_waiting_access(reset);
+
+  // late: presetn falls on the pclk fall after the first edge of the access phase
+  if (reset.late) {
+    const long rises = pclk_rises_;
+    while ((pclk_rises_ == rises || pclk_) && !stop_) advance();
+  }
+  const ApbResult cut = apb_.result();
 
   top_->presetn = 0;
   top_->eval();
@@ -432,9 +495,23 @@ void Bench::reset_apb(const ResetSpec& reset) {
                         static_cast<uint32_t>(model_cfg_.rtt_max) << LPS_CTRL_R_SHIFT;
   prime_access(ctrl, 0, "APB reset");
   apb_release_pending_ = true;
-  finish_primed_access();
+  const ApbResult first = finish_primed_access();
 
-  if (control) {
+  // no access taken before the sixth pclk edge after the release
+  const long edge = edges_after(ResetEdge{apb_release_rises_, false}, first.ready_edge);
+  if (!first.timeout && edge <= kApbTakeFrom)
+    fail("reset", "access after the APB reset saw pready high on pclk edge " + std::to_string(edge) +
+                      " after the release, before edge " + std::to_string(kApbTakeFrom + 1));
+  else if (!first.timeout)
+    figure("pready after APB reset", "on pclk edge " + std::to_string(edge) + " after the release");
+  if (!write) return;
+
+  const std::string access = "write " + hex32(reset.data) + " to " + hex32(reset.address);
+  if (cut.done && cut.error) fail("reset", access + " answered pslverr before presetn fell");
+  figure("write cut by the APB reset", cut.done     ? "completed before presetn fell"
+                                       : reset.late ? "taken before the last edge, carried out"
+                                                    : "taken on the last edge, dropped");
+  if (carried) {
     deferred_.apply = true;
     deferred_.last = dut_slot_ + 1;
     deferred_.resolve_at = dut_slot_ + 3;
@@ -442,6 +519,8 @@ void Bench::reset_apb(const ResetSpec& reset) {
     const long until = bench_slot_ + kLatency + rtt_applied_ + 4;
     while (!live_.empty() && bench_slot_ < until && !stop_) advance();
   }
+  if (registers_->type(reset.address) == lps::REG_RW)
+    model_read(reset.address, 0xFFFFFFFFu, "read of " + hex32(reset.address) + " after the APB reset", false);
 }
 
 void Bench::release_core() {
@@ -522,22 +601,26 @@ void Bench::reg_write(uint32_t address, uint32_t data) {
   reg_access(true, address, data, ignored);
 }
 
-// Writes before bring-up take effect in the model after the access, because
-// no port is up yet and the slot of effect cannot show.
+// Writes at configuration take effect in the model in the slot after they
+// complete. This is exact only while nothing has read them yet, which
+// config_in_time() checks for every write.
 void Bench::configure() {
-  // the APB side sees the core leave reset through a synchronizer
-  run_cycles(32);
+  wait_core_seen();
 
+  // QUANTUM last, because the link state machines never read it
   std::vector<std::pair<uint32_t, uint32_t>> writes;
   for (const AccessSpec& access : spec_.accesses)
     if (access.at < 0) writes.emplace_back(access.address, access.data);
+  writes.emplace_back(LPS_CTRL, LPS_CTRL_ENABLE_MASK | static_cast<uint32_t>(spec_.rtt) << LPS_CTRL_R_SHIFT);
   for (int o = 0; o < kPorts; ++o)
     if (quantum_written_[o]) writes.emplace_back(LPS_PORT_REG(o, LPS_QUANTUM), quantum_field(quantum_[o]));
-  writes.emplace_back(LPS_CTRL, LPS_CTRL_ENABLE_MASK | static_cast<uint32_t>(spec_.rtt) << LPS_CTRL_R_SHIFT);
 
   for (const auto& [address, data] : writes) {
     const lps::RegisterWrite write = registers_->decode(address, data, 0xF, model_cfg_);
     reg_write(address, data);
+    if (!config_in_time(address))
+      fail("configure", "write of " + hex32(address) + " at configuration completed in slot " +
+                            std::to_string(dut_slot_) + ", too late to take effect in the model after it");
     registers_->apply(write);
     if (write.irq_enable) irq_enable_ = write.irq_enable_bits;
     if (write.control && model_) {
@@ -546,6 +629,21 @@ void Bench::configure() {
       changes_.push_back({dut_slot_ + 1, model_cfg_});
     }
   }
+  figure("configuration written by slot", std::to_string(dut_slot_));
+}
+
+// The link state machines read CTRL and PORT_CTRL in the update of slot 63,
+// which ends the hold after core reset, and LINK_CFG from slot 64. The other
+// registers matter only from the slot in which a port reaches LINK_UP, and a
+// port in LINK_DOWN or LINK_TRAIN now is not up before the slot after next,
+// even at r = 0.
+bool Bench::config_in_time(uint32_t address) const {
+  const bool port_ctrl = address >= LPS_PORT_BASE && (address - LPS_PORT_BASE) % LPS_PORT_STRIDE == LPS_PORT_CTRL;
+  if (address == LPS_CTRL || address == LPS_LINK_CFG || port_ctrl) return dut_slot_ + 1 < kHoldSlots;
+  if (!model_) return true;
+  for (int p = 0; p < kPorts; ++p)
+    if (model_->link_state(p) > static_cast<int>(LPS_LINK_TRAIN)) return false;
+  return true;
 }
 
 // The register model merges the written lanes into the controls, and
@@ -1236,7 +1334,7 @@ void Bench::resolve_control() {
   if (deferred_.apply)
     for (long slot = deferred_.last; slot >= deferred_.first; --slot)
       for (const int point : points) slots.emplace_back(slot, point);
-  if (!deferred_.apply || deferred_.may_drop) slots.emplace_back(-1, 0);
+  if (!deferred_.apply) slots.emplace_back(-1, 0);
 
   // consistent runs as bases
   std::vector<std::vector<ControlChange>> bases{changes_};
@@ -1305,7 +1403,7 @@ void Bench::resolve_control() {
     if (image_ring_[check.matching % kRing][check.voq] == 0) fail("image", check.where + " exceeds the image count");
   deferred_.image_checks.clear();
   deferred_.seen.clear();
-  if (live_.empty() && (adopted_slot_ >= 0 || deferred_.may_drop))
+  if (live_.empty() && adopted_slot_ >= 0)
     figure("control write took effect", effect_text());
 }
 
@@ -1328,7 +1426,7 @@ std::string Bench::effect_text() const {
   static const char* const kPoints[] = {"before the words", "before engine A samples",
                                         "before engine B commits", "before engine B samples",
                                         "before engine A commits"};
-  if (adopted_slot_ < 0) return std::string("never, the write was dropped");
+  if (adopted_slot_ < 0) return std::string("never, the write was refused");
   return "in the step of slot " + std::to_string(adopted_slot_) + ", " + kPoints[adopted_point_];
 }
 

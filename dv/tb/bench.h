@@ -70,7 +70,18 @@ class Bench {
   void reset_apb(const ResetSpec& reset);
   void start_waiting_access(const ResetSpec& reset);
   void prime_access(uint32_t expected_ctrl, long after_rises, const std::string& which);
-  void finish_primed_access();
+  ApbResult finish_primed_access();
+
+  // pclk edges after a reset changes, counted from 1
+  struct ResetEdge {
+    long rises = 0;               // pclk rises before the change
+    bool near_edge = false;       // changed within the setup time of the next rise
+  };
+  ResetEdge reset_edge() const;
+  long edges_after(const ResetEdge& change) const { return pclk_rises_ - change.rises; }
+  long edges_after(const ResetEdge& change, uint64_t edge_time) const;
+  void wait_core_seen();
+  bool config_in_time(uint32_t address) const;
 
   // ---------------------------------------------------------------------------
   // Control writes whose slot of effect is free
@@ -195,6 +206,8 @@ class Bench {
   long prime_after_rises_ = 0;
   uint32_t prime_expected_ = 0;
   std::string prime_name_;
+  ResetEdge core_release_;
+  bool pready_in_reset_ = false;
 
   // slots
   long bench_slot_ = -1;
@@ -231,7 +244,6 @@ class Bench {
     long first = 0;
     long last = 0;
     long resolve_at = 0;
-    bool may_drop = false;        // write cut short by an APB reset
     uint32_t address = 0;
     lps::ModelConfig cfg;
     std::vector<SlotRecord> seen;                     // slots first + 1 on
@@ -242,7 +254,7 @@ class Bench {
   // Runs of the model for slots of effect that the outputs have not told
   // apart yet. The adopted run is model_.
   struct Candidate {
-    long slot;                    // -1 for a write that was dropped
+    long slot;                    // -1 for a write that was refused
     int point;
     std::unique_ptr<lps::Model> model;
     std::vector<ControlChange> changes;

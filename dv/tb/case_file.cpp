@@ -373,6 +373,17 @@ CaseSpec load_case(const std::string& path) {
         if (reset.write) reset.data = static_cast<uint32_t>(line.integer());
         if (reset.domain == ResetSpec::kApb && reset.address == 0x0004)
           line.fail("the access after an APB reset reads CTRL, so CTRL cannot be written during it");
+        if (reset.write && line.more()) {
+          if (line.word() != "late") line.fail("reset during write takes late or nothing after its value");
+          if (reset.domain != ResetSpec::kApb) line.fail("late is given for an APB reset only");
+          reset.late = true;
+        }
+        // The testbench carries out a cut write in the model for the
+        // controls only.
+        const uint32_t offset = reset.address & 0x3F;
+        const bool control = reset.address == 0x0008 || reset.address == 0x000C ||
+                             (reset.address >= 0x1000 && (offset == 0x00 || offset == 0x08));
+        if (reset.late && !control) line.fail("late takes LINK_CFG, CREDIT_CFG, PORT_CTRL or QUANTUM");
       }
       if (!spec.resets.empty() && reset.at <= spec.resets.back().at)
         line.fail("resets must be in slot order");

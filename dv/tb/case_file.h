@@ -122,6 +122,7 @@ struct ResetSpec {
   bool write = true;
   uint32_t address = 0;
   uint32_t data = 0;
+  bool late = false;              // APB reset after the first edge of the access phase
 };
 
 // Ports whose ingress words never reach the block, or not before a slot
