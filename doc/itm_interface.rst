@@ -106,8 +106,12 @@ are packed with index 0 in the least significant position.
 ``lps_itm_csr``, where an APB access reaches the core by a request and
 acknowledge handshake through ``lps_sync``, as in the scheduler. Both resets
 are asserted asynchronously and released synchronously to their own clock.
-Each reset reaches the flops of the other reset domain only through
-``lps_sync``.
+Each reset reaches the flops with a reset of the other reset domain only
+through ``lps_sync``. The held access, loaded in the ``pclk`` domain and read
+by the core, and the response, loaded in the core domain and read by the APB
+port, carry no reset. ``presetn`` reaches the held access through its load
+enable, and ``rst_n`` reaches the response through its load enable. Each is
+read only while the handshake holds it stable.
 ``penable`` can be high while ``psel`` is low, when a bridge shared with
 other devices accesses one of them, and the card then ignores it.
 Section 12 describes a reset of one domain alone.
@@ -649,35 +653,122 @@ during traffic                          access and the cycle in which
 12. Resets
 ==========
 
-The registers live in the core domain and are reset by ``rst_n``. A core
-reset alone clears every cell, count, page, pointer, register and counter and
-restarts the slot timer. While ``rst_n`` is low ``pkt_ready``, ``ing_valid``,
-``cell_valid``, every AXI valid and ready, are low. The DRAM controller must
-be reset with the core, because the AXI port starts again from idle.
+The registers live in the core domain and are reset by ``rst_n``. The APB
+port holds the access state machine, which is reset by ``presetn``, and the
+request to the core, which is clocked by ``pclk`` and reset by ``rst_n``. An
+APB reset therefore never disturbs a request that the core is carrying out.
+
+12.1 APB access timing
+----------------------
+
+An edge count in this section starts at the first edge after the change it
+refers to. A change within the setup time of an edge, or a reset released
+within the recovery time of an edge, can be caught at that edge or at the
+next one, and the count can then start at either.
+
+The port takes an access at the first ``pclk`` edge of the access at which
+every condition of the following table holds. The access waits with
+``pready`` low until then, so the take can be later than the edge that
+samples the setup phase.
+
+=========================  ======================================================
+Condition                  First ``pclk`` edge at which it holds
+=========================  ======================================================
+Port out of APB reset      Sixth edge after ``presetn`` is released
+Core seen up               Fifth edge after ``rst_n`` is released (section 12.2)
+Previous acknowledge low   Third edge after the core lowers the acknowledge of
+                           the previous access
+Request side free          Third edge after the request side is free. Applies
+                           only to the first access after an APB reset
+                           (section 12.3).
+=========================  ======================================================
+
+An access that is taken at edge *S* runs as given in the following table.
+
+=====================================  ==========================================
+Step                                   Edge
+=====================================  ==========================================
+Request to the core raised             ``pclk`` edge *S* + 3
+Access carried out                     Fifth ``clk`` edge after the request rises
+Acknowledge raised                     Sixth ``clk`` edge after the request rises
+``pready`` raised, request lowered     Third ``pclk`` edge after the acknowledge
+                                       rises
+Acknowledge lowered                    Third ``clk`` edge after the request falls
+Next access can be taken               Third ``pclk`` edge after the acknowledge
+                                       falls
+=====================================  ==========================================
+
+The setup phase of an access that follows back to back is sampled two
+``pclk`` edges after ``pready`` was raised, before the acknowledge is seen
+low, so that access is taken later than its setup edge.
+
+12.2 Core reset
+---------------
+
+A core reset alone clears every cell, count, page, pointer, register and
+counter and restarts the slot timer. While ``rst_n`` is low ``pkt_ready``,
+``ing_valid``, ``cell_valid``, every AXI valid and ready, are low. The DRAM
+controller must be reset with the core, because the AXI port starts again
+from idle.
 
 The APB port sees the core reset through synchronizers. It treats the core
 as in reset from the third ``pclk`` edge after ``rst_n`` falls to the fourth
-``pclk`` edge after ``rst_n`` rises, each edge one later when ``rst_n``
-changes within the setup time of an edge. An access whose setup phase is
-sampled at one of these edges completes with ``pslverr`` and no wait state.
-An access that is waiting for the core at the third edge after the fall
+``pclk`` edge after ``rst_n`` rises. An access that the port has not taken
+when one of these edges samples it completes with ``pslverr`` at the next
+edge. An access that is waiting for the core at the third edge after the fall
 completes with ``pslverr`` at the fourth, unless the core has answered it
 before. An access whose setup phase is sampled after the fourth edge after
 the release completes normally.
 
+12.3 APB reset
+--------------
+
 An APB reset alone returns the access state machine to idle and leaves the
 core running with its current registers. While ``presetn`` is low ``pready``
-is low and no access is accepted. The port takes an access at the first
-``pclk`` edge of the access at which it is idle. A write that the port took at
-the last ``pclk`` edge before ``presetn`` falls is dropped, and a write that it
-took earlier is carried out. When ``presetn`` falls within the setup time of
-an edge, the write can be carried out or dropped. After the release the port
-takes no access before the sixth ``pclk`` edge, and not before the core has
-finished a write that was carried out. An access in the first cycle after
-``presetn`` is released completes normally. ``irq`` is driven in the ``pclk``
-domain and is low while ``presetn`` is low. It follows a change of IRQ_STATUS
-or IRQ_ENABLE one core cycle and two ``pclk`` cycles later, which can be after
-the ``pready`` of the write that made the change.
+is low and no access is accepted. An access that ``presetn`` ends before it
+completes is either carried out in full by the core or dropped, and is never
+carried out in part. The outcome is given in the following table, where *S*
+is the edge at which the port took the access. A read has no effect in
+either case.
+
+===============================================  ======================
+``presetn`` falls                                Access
+===============================================  ======================
+Before the port takes the access, or before      Dropped
+edge *S* + 1
+Within the setup time of edge *S* + 1            Carried out or dropped
+After edge *S* + 1                               Carried out
+===============================================  ======================
+
+After the release the port takes the first access at the first edge at which
+the conditions of section 12.1 hold, and not before the sixth ``pclk`` edge.
+The request side is free from the latest of the following edges, each
+counted for the last access that was carried out:
+
+* The third ``pclk`` edge after the core lowers its acknowledge.
+* The fourth ``pclk`` edge after its APB request falls. The request falls at
+  the edge that raises ``pready``, or when ``presetn`` falls if that is
+  earlier.
+* When ``presetn`` fell before the first ``pclk`` edge after its APB request
+  fell, the third ``pclk`` edge after the port sees the core up again. After
+  an APB reset alone this is the third edge after the release, so the first
+  access is then taken at the ninth edge at the earliest.
+* After a core reset, the third ``pclk`` edge after the port sees the core
+  up.
+
+An access that starts in the first cycle after ``presetn`` is released waits
+for this take and then completes normally.
+
+12.4 Interrupt
+--------------
+
+``irq`` is driven in the ``pclk`` domain through a two-stage synchronizer
+from a core flop that holds the enabled IRQ_STATUS bits. It follows a change
+of IRQ_STATUS or IRQ_ENABLE at the second ``pclk`` edge after the next
+``clk`` edge, which is at most one ``clk`` cycle and three ``pclk`` cycles
+after the change and can be after the ``pready`` of the write that made it.
+``irq`` is low while ``presetn`` is low and shows the level of the core again
+on the second ``pclk`` edge after ``presetn`` is released.
 
 13. Errors
 ==========

@@ -198,9 +198,14 @@ module csr_tb #(
   int unsigned        pclk_edges;
   int unsigned        setup_edge;
 
+  longint             pclk_last;
+
   initial pclk_edges = 0;
 
-  always @(posedge pclk) pclk_edges++;
+  always @(posedge pclk) begin
+    pclk_edges++;
+    pclk_last = longint'($time);
+  end
 
   // The bus is driven with blocking assignments 1 ps after a pclk edge,
   // because Verilator did not apply a nonblocking idle and setup given in one
@@ -762,7 +767,7 @@ module csr_tb #(
       read_check(ADDR_IRQ_STATUS, lanes[0] ? '0 : IRQ_MASK);
       write_reg(ADDR_IRQ_STATUS, IRQ_MASK);
 
-      // RC
+      // WC
       counter = random_below(COUNTERS);
       pulse_events(port, counter, 1 + random_below(6));
       repeat (4) @(posedge clk);
@@ -1233,6 +1238,268 @@ module csr_tb #(
   endtask
 
   // ===========================================================================
+  // Crossing timing
+  // ===========================================================================
+
+  // An edge that falls on a change in the other clock domain stands for a flop
+  // whose setup time is violated, which can catch the change at that edge or
+  // at the next. Each prediction is made twice, with such an edge counted
+  // (early) and not counted (late), and a result between the two passes.
+
+  function automatic longint floor_div(input longint value, input longint divisor);
+    longint quotient;
+    quotient = value / divisor;
+    if (value % divisor != 0 && value < 0) quotient--;
+    return quotient;
+  endfunction
+
+  // number of the n-th pclk edge after time t
+  function automatic longint pclk_after(input longint t, input int unsigned n, input bit early);
+    longint period;
+    longint offset;
+    longint first;
+    period = 2 * longint'(pclk_half);
+    offset = t - pclk_last;
+    first  = floor_div(offset, period) + 1;
+    if (early && offset % period == 0) first--;
+    return longint'(pclk_edges) + first + longint'(n) - 1;
+  endfunction
+
+  function automatic longint pclk_time(input longint number);
+    return pclk_last + (number - longint'(pclk_edges)) * 2 * longint'(pclk_half);
+  endfunction
+
+  // time of the n-th clk edge after time t
+  function automatic longint clk_after(input longint t, input int unsigned n, input bit early);
+    longint period;
+    longint offset;
+    longint first;
+    period = 2 * longint'(CLK_HALF);
+    offset = t - longint'(CLK_HALF);
+    first  = floor_div(offset, period) + 1;
+    if (early && offset % period == 0) first--;
+    return longint'(CLK_HALF) + (first + longint'(n) - 1) * period;
+  endfunction
+
+  function automatic longint later(input longint first, input longint second);
+    return first > second ? first : second;
+  endfunction
+
+  // handshake of a global register access taken at edge take: the edge that
+  // raises pready and lowers the request, the fall of ack, and the edge from
+  // which the port can take the next access
+  function automatic longint ready_edge(input longint take, input bit early);
+    return pclk_after(clk_after(pclk_time(take + 3), 6, early), 3, early);
+  endfunction
+
+  function automatic longint ack_fall(input longint ready, input bit early);
+    return clk_after(pclk_time(ready), 3, early);
+  endfunction
+
+  function automatic longint idle_edge(input longint ready, input bit early);
+    return pclk_after(ack_fall(ready, early), 3, early);
+  endfunction
+
+  // Global register accesses, mostly back to back. Each one is taken at its
+  // setup edge or at the edge from which the port is idle again, whichever is
+  // later, and pready follows the handshake.
+  task automatic test_handshake_timing();
+    longint             take       [2];
+    longint             ready;
+    longint             done_edge;
+    longint             first_done;
+    longint             last_done;
+    logic        [13:0] addr;
+    logic        [31:0] value;
+    int unsigned        kind;
+    int unsigned        exact;
+
+    apb_idle();
+    repeat (8) @(posedge clk);
+    repeat (8) @(posedge pclk);
+    ready = -1;
+    exact = 0;
+    for (int n = 0; n < 24; n++) begin
+      kind  = random_below(3);
+      addr  = kind == 2 ? ADDR_BUILD_ID : ADDR_LINK_CFG;
+      value = random32() & LINK_CFG_MASK;
+      apb_access(kind == 0, addr, value, 4'b1111);
+      done_edge = longint'(setup_edge) + longint'(access_waits) + 1;
+      check("timed access pslverr", 32'(access_err), 0);
+      if (kind == 0) expected_link_cfg = value;
+      else check("timed read", read_data, kind == 2 ? BUILD_ID : expected_link_cfg);
+
+      for (int e = 0; e < 2; e++) begin
+        take[e] = longint'(setup_edge);
+        if (ready >= 0) take[e] = later(take[e], idle_edge(ready, e == 0));
+      end
+      first_done = ready_edge(take[0], 1'b1) + 1;
+      last_done  = ready_edge(take[1], 1'b0) + 1;
+      check($sformatf(
+            "access %0d completes from edge %0d to %0d",
+            n,
+            first_done - longint'(setup_edge),
+            last_done - longint'(setup_edge)
+            ), 32'(done_edge >= first_done && done_edge <= last_done), 1);
+      if (first_done == last_done) exact++;
+
+      ready = done_edge - 1;
+      if (random_below(4) == 0) repeat (random_below(4)) @(posedge pclk);
+    end
+    check("handshake timing predicted exactly at least once", 32'(exact > 0), 1);
+  endtask
+
+  // Take of the first access after an APB reset released at edge
+  // release_edge. The request side is free after the cut write when it was
+  // carried out, and after the write before it otherwise. A carried write lost
+  // its APB request to presetn, so the request side also waits until the
+  // third edge after the port sees the core up, which is the third edge after
+  // the release.
+  function automatic longint take_after_reset(
+      input logic carried, input longint take, input longint ready_old, input longint fall,
+      input longint release_edge, input longint setup_at, input bit early);
+    longint free;
+    if (carried) begin
+      free = later(pclk_after(ack_fall(ready_edge(take, early), early), 3, early),
+                   pclk_after(fall, 4, early));
+      free = later(free, release_edge + 6);
+    end else begin
+      free = later(pclk_after(ack_fall(ready_old, early), 3, early), ready_old + 4);
+    end
+    return later(later(release_edge + 6, free + 3), setup_at);
+  endfunction
+
+  // A write back to back after another is cut by presetn half a cycle before
+  // its take, half a cycle after it, or half a cycle after the next edge. It
+  // is dropped in the first two cases and carried out in the third. The read
+  // in the first cycle after the release waits for the request side.
+  task automatic test_apb_reset_take();
+    logic        [31:0] old_value;
+    logic        [31:0] new_value;
+    longint             ready_old;
+    longint             take         [2];
+    longint             read_take    [2];
+    longint             fall;
+    longint             release_edge;
+    longint             done_edge;
+    longint             first_done;
+    longint             last_done;
+    longint             read_setup;
+    int unsigned        mode;
+    logic               carried;
+    logic               either;
+    int unsigned        exact;
+
+    exact = 0;
+    for (int n = 0; n < 18; n++) begin
+      mode      = n % 3;
+      old_value = random32() & LINK_CFG_MASK;
+      new_value = old_value ^ 32'h0011_0101;
+      write_reg(ADDR_LINK_CFG, old_value);
+      ready_old = longint'(setup_edge) + longint'(access_waits);
+      if (random_below(3) == 0) @(posedge pclk);
+
+      apb_setup(1'b1, ADDR_LINK_CFG, new_value, 4'b1111);
+      for (int e = 0; e < 2; e++) begin
+        take[e] = later(longint'(setup_edge), idle_edge(ready_old, e == 0));
+      end
+      case (mode)
+        0:       fall = pclk_time(take[0]) - longint'(pclk_half);
+        1:       fall = pclk_time(take[1]) + longint'(pclk_half);
+        default: fall = pclk_time(take[1] + 1) + longint'(pclk_half);
+      endcase
+      carried = mode == 2;
+      either  = mode == 1 && take[0] != take[1];
+
+      if (fall > pclk_time(longint'(setup_edge))) begin
+        @(posedge pclk);
+        #1;
+        penable = 1'b1;
+      end
+      #(fall - longint'($time));
+      presetn = 1'b0;
+      apb_idle();
+      repeat (1 + random_below(6)) @(posedge pclk);
+      presetn <= 1'b1;
+      #1;
+      release_edge = longint'(pclk_edges);
+
+      apb_access(1'b0, ADDR_LINK_CFG, '0, 4'b0000);
+      done_edge  = longint'(setup_edge) + longint'(access_waits) + 1;
+      read_setup = longint'(setup_edge);
+      check("read after a cut write pslverr", 32'(access_err), 0);
+      if (either) begin
+        check("write cut within a cycle of its take carried out or dropped",
+              32'(read_data == old_value || read_data == new_value), 1);
+      end else begin
+        check($sformatf("write cut by APB reset (%0d)", mode), read_data,
+              carried ? new_value : old_value);
+      end
+      expected_link_cfg = read_data;
+
+      // An ambiguous take spans a write dropped at the late take and one
+      // carried out from the early take, whose request side is free later.
+      read_take[0] =
+          take_after_reset(carried, take[0], ready_old, fall, release_edge, read_setup, 1'b1);
+      if (either) take[1] = take[0];
+      read_take[1] = take_after_reset(carried || either, take[1], ready_old, fall, release_edge,
+                                      read_setup, 1'b0);
+      first_done = ready_edge(read_take[0], 1'b1) + 1;
+      last_done = ready_edge(read_take[1], 1'b0) + 1;
+      check($sformatf(
+            "read after APB reset (%0d) completes at edge %0d, from %0d to %0d",
+            mode,
+            done_edge - release_edge,
+            first_done - release_edge,
+            last_done - release_edge
+            ), 32'(done_edge >= first_done && done_edge <= last_done), 1);
+      if (!either && first_done == last_done) exact++;
+    end
+    check("APB reset timing predicted exactly at least once", 32'(exact > 0), 1);
+    check_all_registers("APB reset at the take");
+  endtask
+
+  // IRQ_STATUS changes at the clk edge that samples the event, and irq
+  // follows at the second pclk edge after the next clk edge.
+  task automatic test_irq_timing();
+    longint      status_change;
+    longint      first_edge;
+    longint      last_edge;
+    longint      raised;
+    int unsigned port;
+
+    write_reg(ADDR_IRQ_STATUS, IRQ_MASK);
+    write_reg(ADDR_IRQ_ENABLE, 32'h4);
+    expected_irq_enable = 32'h4;
+    for (int n = 0; n < 8; n++) begin
+      wait_irq_settle();
+      check("irq low before the event", 32'(irq), 0);
+      port = random_below(P);
+      repeat (random_below(7)) @(posedge clk);
+      @(posedge clk);
+      port_events[port] <= event_of(COUNT_RTT_ERR);
+      status_change = clk_after(longint'($time), 1, 1'b0);
+      @(posedge clk);
+      port_events[port] <= '0;
+      expected_count[port][COUNT_RTT_ERR]++;
+
+      raised = -1;
+      for (int e = 0; e < 12 && raised < 0; e++) begin
+        @(posedge pclk);
+        #1;
+        if (irq) raised = longint'(pclk_edges);
+      end
+      first_edge = pclk_after(clk_after(status_change, 1, 1'b0), 2, 1'b1);
+      last_edge  = pclk_after(clk_after(status_change, 1, 1'b0), 2, 1'b0);
+      check($sformatf("irq raised at edge %0d, expected %0d to %0d", raised, first_edge, last_edge),
+            32'(raised >= first_edge && raised <= last_edge), 1);
+      write_reg(ADDR_IRQ_STATUS, 32'h4);
+    end
+    write_reg(ADDR_IRQ_ENABLE, '0);
+    expected_irq_enable = '0;
+  endtask
+
+  // ===========================================================================
   // Main sequence
   // ===========================================================================
 
@@ -1270,6 +1537,7 @@ module csr_tb #(
       test_ctrl_range();
       test_counters();
       test_interrupts();
+      test_irq_timing();
       test_image_read();
       test_strobes_all_low();
       test_strobes_partial();
@@ -1282,6 +1550,8 @@ module csr_tb #(
       test_apb_reset_mid_access();
       test_apb_reset_at_start();
       test_apb_reset_idle();
+      test_handshake_timing();
+      test_apb_reset_take();
     end
 
     build_name = ENGINES > 1 ? "cioq8" : "iq8";
