@@ -53,7 +53,12 @@ DRAWS = [(1, "f63e6de783593566c68d3444cd8022de8e5c9644"),
          (79, "c0c29f8a9f08ab322a907086dc014e29b8777ef1"),
          (83, "a4ca92e0e5130f68f237aac2bda66faa0df3929a"),
          (85, "a4817b83903ed9c4748ef4fddc85944ec28dcffb"),
-         (86, "543a4b6f52732d2fb8a925757e22c04b96dacd49")]
+         (86, "543a4b6f52732d2fb8a925757e22c04b96dacd49"),
+         (88, "7646be7497c7e419513c2e8c990eb95a1ab85df6")]
+
+# A row whose line an edit left with too little unchanged context to follow is
+# placed again by hand, by id, with the commit of that check and its line there.
+ANCHORS = {"M05": ("7646be7497c7e419513c2e8c990eb95a1ab85df6", 491)}
 
 
 def draw_commit(row):
@@ -74,10 +79,11 @@ def drawn_line(row, lines):
     file as it was at the draw is matched against the current one and the
     drawn line is followed to its new place.
     """
-    index = int(row["line"]) - 1
+    commit, line = ANCHORS.get(row["id"], (draw_commit(row), int(row["line"])))
+    index = line - 1
     if index < len(lines) and row["old"] in lines[index]:
         return index
-    drawn = subprocess.run(["git", "-C", str(ROOT), "show", f"{draw_commit(row)}:{row['file']}"],
+    drawn = subprocess.run(["git", "-C", str(ROOT), "show", f"{commit}:{row['file']}"],
                            capture_output=True, text=True)
     if drawn.returncode == 0:
         matcher = difflib.SequenceMatcher(None, drawn.stdout.splitlines(keepends=True), lines,
