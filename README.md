@@ -17,7 +17,10 @@ and drives the crossbar configuration. The specification is
 [doc/design_review.rst](doc/design_review.rst).
 
 This is release 1.0. The BUILD_ID register and `sw/lps_regs.h` give version
-1.0.
+1.0. The main branch adds repairs to it: a CIOQ2 ring read at a loop delay of
+0 that was served half a slot late, and the reset crossings of the register
+block, which change the APB timing around resets and between back-to-back
+accesses (specification, section 12). BUILD_ID still reads 1.0.
 
 ## Block diagram
 
@@ -68,7 +71,7 @@ The features of the block, and what of each is built, are listed below.
 | Grant word encoding with CRC-16 and history ring writes | Built |
 | IQ64 XOFF | Built |
 | CIOQ2 second engine, credits gathered per slot, audits at bring-up, after ambiguous resolutions and from the bank sweep of an input that goes down | Built |
-| APB4 register file with handshake crossing, range check of CTRL.R, byte-lane writes, port registers read in phase 4 of a slot, BUILD_ID with version fields | Built |
+| APB4 register file with handshake crossing, each reset reaching the other reset domain only through synchronizers, range check of CTRL.R, byte-lane writes, port registers read in phase 4 of a slot, BUILD_ID with version fields | Built |
 
 A core reset clears the crossbar delay line, so the cells of grants that
 departed before the reset find no configuration and are dropped at the
@@ -158,7 +161,7 @@ their objects in the cache as it does in `.ci/run`.
 | Target | CPU time (s) |
 |---|---|
 | `lint-format`, `lint-iq64`, `lint-cioq2` | 1, 39, 52 |
-| `elab-iq64`, `elab-cioq2` | 249, 273 |
+| `elab-iq64`, `elab-cioq2` | 249, 273, measured before the reset-domain check, which adds about 40 s to each |
 | `test-unit-crc`, `test-unit-ram`, `test-unit-ram-macros`, `test-model` | 19, 14, 5, 8 |
 | `test-unit-csr`, `test-unit-match`, `test-unit-voq-image` | 113, 154, 73 |
 | `test-top-iq8`, `test-top-cioq8` | 82, 137 |
