@@ -182,8 +182,8 @@ module lps_itm_csr
   // Held access
   // ===========================================================================
 
-  // One-hot states, so that the idle and wait bits are single flops. Both
-  // reach other domains, and a reset can only lower them.
+  // One-hot states beside the all-zero reset, so that idle and wait are single
+  // flops. Both reach other domains, and a reset can only lower them.
   typedef enum logic [2:0] {
     APB_RESET = 3'b000,
     APB_IDLE  = 3'b001,
