@@ -126,34 +126,24 @@ model from the main builds. No case, mutant, proof or check is left out for
 speed, and the C++ compiler flags are unchanged.
 
 The aim is a whole `.ci/run` from a clean clone with an empty HOME in at most
-30 minutes on 8 cores and at most 60 minutes on 2 cores. Pinned to 2 cores
-(`taskset -c 0,1`) of the shared 8-core machine, it passed in 33.1 minutes
-and 64 CPU minutes (user and system). The load average of the machine stayed
-between 6 and 9 during the run, its own two jobs included. That run was taken
-before the register cases and the fake-macro unit test were added. The
-release tree passed the whole `.ci/run` from a clean clone with an empty HOME
-on all 8 cores in 19.0 minutes and 76 CPU minutes, while four layout runs of
-two threads each shared the machine. The release tree has not been timed on
-2 cores.
+30 minutes on 8 cores and at most 60 minutes on 2 cores. The current tree
+(commit fe81df4, whose later commits change documents and comments only) was
+timed as listed in the following table. Both runs passed. During the 2-core
+run the other six cores carried two layout runs of two and three threads.
 
-With the ingress traffic manager added, the whole `.ci/run` of commit
-d974c84 from a clean clone with an empty HOME, pinned to 2 cores
-(`taskset -c 0,1`) that no other process of the machine used, passed in
-69.1 minutes and 136 CPU minutes (user and system), so the 60-minute aim on
-2 cores is missed by 9 minutes. The mutant rows took 43 of those CPU minutes,
-the 30 ITM rows 16 of them.
+| Run | Wall time | CPU time (user and system) |
+|---|---|---|
+| All 8 cores, machine otherwise nearly idle | 8.6 min | 43 min |
+| Pinned to 2 cores (`taskset -c 6,7`) | 21.0 min | 42 min |
 
-The final tree adds the ITM error-path and seed-sweep cases, the system
-cases, the ITM coverage and the induction proof of the departure order. Its
-whole `.ci/run` (commit 80201f6) from a clean clone with an empty HOME passed
-on all 8 cores in 31.7 minutes and 175 CPU minutes, with the machine
-otherwise nearly idle, and the mutant rows took 55 of those CPU minutes. It
-has not been timed on 2 cores. At the ratio of the 2-core run above it would
-take about 89 minutes there, so the 60-minute aim on 2 cores is missed, and
-the 30-minute aim on 8 cores by 2 minutes.
+Earlier trees took far longer on the same kind of machine (69.1 minutes
+pinned to 2 cores, and 31.7 minutes and 175 CPU minutes on 8 cores), at
+machine loads that were not recorded for every run, so the two sets of
+figures are not compared target by target.
 
-The CPU time (user and system) of each target is listed in the following
-table. Each target was run with `JOBS=1` from a clean clone with an empty
+The CPU time (user and system) of each scheduler target on the release
+tree, before the ingress traffic manager was added, is listed in the
+following table. Each target was run with `JOBS=1` from a clean clone with an empty
 HOME, two targets at a time and unpinned, with a load average of 7 to 8 on
 the same machine. `test-mutants` ran after the other tests, so that it found
 their objects in the cache as it does in `.ci/run`.
@@ -281,7 +271,6 @@ loss, duplication or corruption of cells or a hang.
 | Item | Reason |
 |---|---|
 | The 64-port builds are timed before placement only | They are far above the size that the layout flow takes in one run, so `make pnr` lays out the units at full size or at 8 ports (`syn/README.rst`). The hold slack of -31 ps of `make synth` uses ideal clocks and is repaired at clock-tree synthesis in the unit layouts |
-| `.ci/run` misses its time aims | The final tree took 31.7 minutes and 175 CPU minutes on 8 cores, against the aim of 30, and an earlier tree took 69.1 minutes pinned to 2 cores, against the aim of 60. The final tree would take about 89 minutes on 2 cores. The mutant rows take about a third of the CPU time (section Build and test) |
 | `make pnr` has not run through its whole list in one run | Every unit of the list has a passing layout of its own with the 32 ps minimum port delay, but both attempts at one run were stopped for machine time. `credit_cioq8` did not finish detailed routing in two attempts and `voq_image_iq8` has not been laid out, so both are left out of the list. The full-size `align` and `grant_tx` did not route and are laid out at 8 ports. The figures are in `syn/README.rst`, section 9 |
 | The release of `rst_n` at full size is estimated to miss one `clk` cycle, and no registered reset distribution is built | Every flop of the core is reset by the `rst_n` port directly. In the unit layouts the tree from the port meets recovery with at least 934 ps at WC (`make pnr`), but the 64-port builds are not laid out. From the wire delay of the flow's buffered lines (about 1 ps per um at WC) and die edges of about 730 um (IQ64) and 900 um (CIOQ2), the tree from the port is estimated 0.3 to 0.5 ns short of the 1.38 ns that the port delay leaves. Synthesis times the port delay against every flop without a tree (`syn/README.rst`, section 4.2) |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
