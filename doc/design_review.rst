@@ -340,8 +340,8 @@ The cases found after the first landing are listed in the following table.
      - Each reset port has the delays of a data port on its own clock, and
        recovery and removal are checked in synthesis and at both layout
        corners.
-     - ``make synth`` and ``make pnr`` (``syn/README.rst``, sections 4 and
-       5). The full-size tree is not laid out, see the known issues of the
+     - ``make synth`` and ``make pnr`` (``syn/README.rst``, sections 4.2, 6
+       and 9.6). The full-size tree is not laid out, see the known issues of the
        README.
    * - 36
      - ``pclk`` was timed at 100 MHz although it may be faster than
@@ -351,7 +351,7 @@ The cases found after the first landing are listed in the following table.
      - ``pclk`` is signed off at 500 MHz (section 2.2), ``irq`` is timed
        against ``pclk``, and every path between the clocks is bounded by one
        period of its capturing clock.
-     - ``make pnr`` of ``csr_iq8`` and ``make synth`` (sections
+     - ``make pnr-csr_iq8`` and ``make synth`` (sections
        ``crossings`` and ``irq`` of their reports).
 
 5. Review of the CIOQ2 Changes

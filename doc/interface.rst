@@ -869,14 +869,13 @@ dropped, and is never carried out in part. The outcome is given in the
 following table, where *S* is the edge at which the port took the access. A
 read has no effect in either case.
 
-===============================================  ======================
-``presetn`` falls                                Access
-===============================================  ======================
-Before the port takes the access, or before      Dropped
-edge *S* + 1
-Within the setup time of edge *S* + 1            Carried out or dropped
-After edge *S* + 1                               Carried out
-===============================================  ======================
+==================================================  ======================
+``presetn`` falls                                   Access
+==================================================  ======================
+Before the port takes the access or before *S* + 1  Dropped
+Within the setup time of edge *S* + 1               Carried out or dropped
+After edge *S* + 1                                  Carried out
+==================================================  ======================
 
 After the release the port takes the first access at the first edge at which
 the conditions of section 12.1 hold, and not before the sixth ``pclk`` edge.
@@ -901,7 +900,7 @@ for this take and then completes normally.
 --------------
 
 ``irq`` is driven in the ``pclk`` domain through a two-stage synchronizer
-from a core flop that holds the enabled IRQ_STATUS bits. It follows a change
+from a core flop that is set while any enabled IRQ_STATUS bit is set. It follows a change
 of IRQ_STATUS or IRQ_ENABLE at the second ``pclk`` edge after the next
 ``clk`` edge, which is at most one ``clk`` cycle and three ``pclk`` cycles
 after the change. ``irq`` is low while ``presetn`` is low and shows the level

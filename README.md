@@ -17,10 +17,10 @@ and drives the crossbar configuration. The specification is
 [doc/design_review.rst](doc/design_review.rst).
 
 This is release 1.0. The BUILD_ID register and `sw/lps_regs.h` give version
-1.0. The main branch adds repairs to it: a CIOQ2 ring read at a loop delay of
-0 that was served half a slot late, and the reset crossings of the register
-block, which change the APB timing around resets and between back-to-back
-accesses (specification, section 12). BUILD_ID still reads 1.0.
+1.0. The main branch adds repairs to it: a CIOQ2 ring read at *r* = 0 that was
+served half a slot late, and the reset crossings of the register block,
+which change the APB timing around resets and between back-to-back accesses
+(specification, sections 12.1 to 12.3). BUILD_ID reads 1.0.
 
 ## Block diagram
 
@@ -76,7 +76,7 @@ The features of the block, and what of each is built, are listed below.
 A core reset clears the crossbar delay line, so the cells of grants that
 departed before the reset find no configuration and are dropped at the
 crossbar. This is the specified outcome of a core reset (specification,
-section 12). The line cards keep every other cell, and the snapshots restore
+section 12.2). The line cards keep every other cell, and the snapshots restore
 the image after bring-up.
 
 ## Build and test
@@ -128,18 +128,15 @@ speed, and the C++ compiler flags are unchanged.
 The aim is a whole `.ci/run` from a clean clone with an empty HOME in at most
 30 minutes on 8 cores and at most 60 minutes on 2 cores. The current tree
 (commit fe81df4, whose later commits change documents and comments only) was
-timed as listed in the following table. Both runs passed. During the 2-core
+timed as listed in the following table, each run from a fresh clone with an
+empty HOME and an empty build folder, so an empty compiler cache. Both runs
+passed. During the 2-core
 run the other six cores carried two layout runs of two and three threads.
 
 | Run | Wall time | CPU time (user and system) |
 |---|---|---|
 | All 8 cores, machine otherwise nearly idle | 8.6 min | 43 min |
 | Pinned to 2 cores (`taskset -c 6,7`) | 21.0 min | 42 min |
-
-Earlier trees took far longer on the same kind of machine (69.1 minutes
-pinned to 2 cores, and 31.7 minutes and 175 CPU minutes on 8 cores), at
-machine loads that were not recorded for every run, so the two sets of
-figures are not compared target by target.
 
 The CPU time (user and system) of each scheduler target on the release
 tree, before the ingress traffic manager was added, is listed in the
@@ -151,7 +148,7 @@ their objects in the cache as it does in `.ci/run`.
 | Target | CPU time (s) |
 |---|---|
 | `lint-format`, `lint-iq64`, `lint-cioq2` | 1, 39, 52 |
-| `elab-iq64`, `elab-cioq2` | 249, 273, measured before the reset-domain check, which adds about 40 s to each |
+| `elab-iq64`, `elab-cioq2` | 249, 273, measured before the reset-domain check was added |
 | `test-unit-crc`, `test-unit-ram`, `test-unit-ram-macros`, `test-model` | 19, 14, 5, 8 |
 | `test-unit-csr`, `test-unit-match`, `test-unit-voq-image` | 113, 154, 73 |
 | `test-top-iq8`, `test-top-cioq8` | 82, 137 |
@@ -261,7 +258,7 @@ The verification items are listed in the following table.
 | Line, branch and cover-point coverage | `dv/coverage` | In `make coverage` |
 | Simulation models of the ASAP7 fake macros, checked against the pins of their LEF and Liberty views, and the RAM wrapper unit test run on them | `dv/gls/macros` | Pin check in `make gls`. Unit test `test-unit-ram-macros` in `make test` |
 | Gate-level checks of the iq8 netlist with its RAMs as fake macros | `dv/gls` | `make gls`, outside CI. On the current RTL the check from X in Icarus passes, and all 58 iq8 cases pass on the netlist in Verilator |
-| Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 26 killed, 4 proved equivalent by eqy, none waived. Rows whose lines the register block change removed were replaced by later draws (`dv/mutants/README.rst`). The table also holds the 30 ITM rows |
+| Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 26 killed, 4 proved equivalent by eqy, none waived. Rows M28 and M37 of `lps_csr` and M79 of `lps_itm_csr`, whose lines are gone, were replaced by the drawn rows M88 to M90 (`dv/mutants/README.rst`). The table also holds the 30 ITM rows |
 
 ## Known issues
 
@@ -270,9 +267,9 @@ loss, duplication or corruption of cells or a hang.
 
 | Item | Reason |
 |---|---|
-| The 64-port builds are timed before placement only | They are far above the size that the layout flow takes in one run, so `make pnr` lays out the units at full size or at 8 ports (`syn/README.rst`). The hold slack of -31 ps of `make synth` uses ideal clocks and is repaired at clock-tree synthesis in the unit layouts |
+| The 64-port builds are timed before placement only | They are far above the size that the layout flow takes in one run, so `make pnr` lays out the units at full size or at 8 ports (`syn/README.rst`). The worst hold or removal slack of `make synth` (-61 ps, removal) uses ideal clocks and unbuffered resets and is signed off in the unit layouts |
 | `make pnr` has not run through its whole list in one run | Every unit of the list has a passing layout of its own with the 32 ps minimum port delay, but both attempts at one run were stopped for machine time. `credit_cioq8` did not finish detailed routing in two attempts and `voq_image_iq8` has not been laid out, so both are left out of the list. The full-size `align` and `grant_tx` did not route and are laid out at 8 ports. The figures are in `syn/README.rst`, section 9 |
-| The release of `rst_n` at full size is estimated to miss one `clk` cycle, and no registered reset distribution is built | Every flop of the core is reset by the `rst_n` port directly. In the unit layouts the tree from the port meets recovery with at least 934 ps at WC (`make pnr`), but the 64-port builds are not laid out. From the wire delay of the flow's buffered lines (about 1 ps per um at WC) and die edges of about 730 um (IQ64) and 900 um (CIOQ2), the tree from the port is estimated 0.3 to 0.5 ns short of the 1.38 ns that the port delay leaves. Synthesis times the port delay against every flop without a tree (`syn/README.rst`, section 4.2) |
+| The release of `rst_n` at full size is estimated to miss one `clk` cycle, and no registered reset distribution is built | Every flop of the core is reset by the `rst_n` port directly. In the unit layouts the tree from the port meets recovery with at least 770 ps at WC (`csr_iq8`, `make pnr-csr_iq8`), but the 64-port builds are not laid out. The estimate takes about 1 ps per um for the flow's buffered lines at WC, from a trial layout of flops placed up to 990 um from a port (not a make target), and die edges of about 730 um (IQ64) and 900 um (CIOQ2), scaled from the cell area of `csr_iq8`. The tree from the port is then 0.3 to 0.5 ns short of the 1,391 ps of recovery slack that `make synth-iq64` finds without a tree. Synthesis times the port delay against every flop without a tree (`syn/README.rst`, section 4.2) |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | The gate-level case runs on the iq8 netlist only | cioq8 and the 64-port builds have not been run on a netlist, and both netlist simulations use zero delays (`dv/gls/README.rst`) |
 
