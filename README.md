@@ -399,4 +399,6 @@ The following items are open. Each line gives the reason.
 | The cell order proof of the queue manager and of two grants per word is bounded | `formal-itm-order` checks the queue manager's order for 23 cycles and two grants per word for 21 cycles, which reach only the first page of a VOQ. The induction proof of two grants per word (`make formal-itm-long`, 12 minutes) passes but is outside CI. Longer order runs are in the Verilator harness only (`dv/formal/itm/README.rst`) |
 | Two ITM mutant rows are waived | M59 (a reset value overwritten at every start beat) and M65 (a delay line row written in the other phases of its slot) survive their tests and are waived with their reasons in `dv/mutants/known.tsv`. No proof was run for either |
 | The reference model takes the write buffer as full from the writes open on AXI | A cell in the buffer whose write has not started on AXI is not seen, so a long AW or W stall could let a held beat fall outside the model's window. No case makes such a stall |
+| The APB port of `lps_itm_csr` repeats that of `lps_csr` | Both register blocks hold the same access state machine, request side and synchronizers, with the card's types. A shared module was not made, so a change to one must be made to the other by hand |
+| The card builds have not been synthesized with the current register block and constraints | The figures above were taken before the reset crossings of `lps_itm_csr` and before the reset, crossing and `irq` constraints of `syn/README.rst`, section 4. The constraints were read on port-only netlists of both card tops without warnings |
 | Not yet built or run | Cases on outputs 8 to 63 of the shipped builds (the testbench's scheduler model has 8 ports), layout and gate-level runs of the card |
