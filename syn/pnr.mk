@@ -16,13 +16,15 @@ PNR_SOURCES_SMALL   := $(PNR_SOURCES_FULL) $(abspath syn/lps_pnr_units.sv)
 # IQ64 units that stay under about 17,000 cells, at full size
 PNR_FULL_UNITS      := voq_bank link_rx
 
-# matrix units, delay lines and grant words through the 8-port wrappers
+# matrix units, delay lines, grant words and the VOQ image through the 8-port
+# wrappers
 PNR_SMALL_UNITS     := match_cioq8 csr_iq8 align_iq8 grant_tx_cioq8 credit_iq8 req_iq8 \
-                       req_cioq8 match_iq8
+                       req_cioq8 match_iq8 voq_image_iq8
 
-# the order in which make pnr runs them
+# the order in which make pnr runs them. voq_image_iq8 runs last, because its
+# router takes about 19 GB.
 PNR_UNITS           := match_cioq8 csr_iq8 voq_bank align_iq8 grant_tx_cioq8 credit_iq8 \
-                       req_iq8 req_cioq8 match_iq8 link_rx
+                       req_iq8 req_cioq8 match_iq8 link_rx voq_image_iq8
 
 $(foreach unit,$(PNR_FULL_UNITS),$(eval PNR_SOURCES_$(unit) := $(PNR_SOURCES_FULL)))
 $(foreach unit,$(PNR_SMALL_UNITS),$(eval PNR_SOURCES_$(unit) := $(PNR_SOURCES_SMALL)))

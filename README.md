@@ -233,7 +233,7 @@ The implementation figures below were measured on the shipped builds at
 | CIOQ2 worst hold or removal slack, ideal clocks and unbuffered resets, before placement | `make synth-cioq2` | -61 ps (removal) |
 | Recovery of `rst_n` and `presetn` at every reset pin, port delay against an unbuffered net, both builds | `make synth-iq64`, `make synth-cioq2` | 1,391 ps and 1,366 ps |
 | Paths between `clk` and `pclk` (500 MHz), bounded by one capturing period, both builds | `make synth-iq64`, `make synth-cioq2` | at least 1,391 ps |
-| Units laid out at the WC and BC corners, every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, minimum port delay 32 ps, `pclk` at 500 MHz | `make pnr-NAME` | 10 runs on the RTL of commit 7646be7: `link_rx` and `voq_bank` (its fakeregfile_128x64 placed and routed) at full size, `align_iq8` (two fakeregfile_64x64 and one fakeram7_128x64), `grant_tx_cioq8`, `credit_iq8`, `req_iq8`, `req_cioq8`, `match_iq8`, `match_cioq8` and `csr_iq8` at 8 ports. Smallest setup slack 46 ps (`req_cioq8`, WC), smallest hold slack 5 ps (`align_iq8`, BC), smallest `rst_n` recovery 770 ps (`csr_iq8`, WC) |
+| Units laid out at the WC and BC corners, every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, minimum port delay 32 ps, `pclk` at 500 MHz | `make pnr-NAME` | 11 runs on the RTL of commit 7646be7: `link_rx` and `voq_bank` (its fakeregfile_128x64 placed and routed) at full size, `align_iq8` (two fakeregfile_64x64 and one fakeram7_128x64), `grant_tx_cioq8`, `credit_iq8`, `req_iq8`, `req_cioq8`, `match_iq8`, `match_cioq8`, `csr_iq8` and `voq_image_iq8` (56,314 cells, twelve fakeregfile_128x64, 19.0 GB peak) at 8 ports. Smallest setup slack 46 ps (`req_cioq8`, WC), smallest hold slack 5 ps (`align_iq8`, BC), smallest `rst_n` recovery 770 ps (`csr_iq8`, WC) |
 | CIOQ2 lps_credit alone, worst setup slack with 625 ps of input delay | `make synth-credit_cioq2` | 453 ps, 337,644 cells |
 | Full grant and accept iteration of 64 x 64 ports | `make synth-slice`, slow corner, before placement | 1,327 ps against 2,083 ps, grant half 794 ps |
 | iq8 netlist with its RAMs as 15 ASAP7 fake macros, current RTL | `make gls-synth` | 87,507 cells |
@@ -268,7 +268,7 @@ loss, duplication or corruption of cells or a hang.
 | Item | Reason |
 |---|---|
 | The 64-port builds are timed before placement only | They are far above the size that the layout flow takes in one run, so `make pnr` lays out the units at full size or at 8 ports (`syn/README.rst`). The worst hold or removal slack of `make synth` (-61 ps, removal) uses ideal clocks and unbuffered resets and is signed off in the unit layouts |
-| `make pnr` has not run through its whole list in one run | Every unit of the list has a passing layout of its own with the 32 ps minimum port delay, but both attempts at one run were stopped for machine time. `credit_cioq8` did not finish detailed routing in two attempts and `voq_image_iq8` has not been laid out, so both are left out of the list. The full-size `align` and `grant_tx` did not route and are laid out at 8 ports. The figures are in `syn/README.rst`, section 9 |
+| `make pnr` has not run through its whole list in one run | Every unit of the list has a passing layout of its own on the current RTL with the reset, crossing and `irq` constraints (`make pnr-NAME`), but the attempts at one run were stopped for machine time, the last to give its memory to `voq_image_iq8`, whose router takes 19 GB. `credit_cioq8` did not finish detailed routing in two attempts on earlier RTL and is left out of the list. The full-size `align` and `grant_tx` did not route and are laid out at 8 ports. The figures are in `syn/README.rst`, section 9 |
 | The release of `rst_n` at full size is estimated to miss one `clk` cycle, and no registered reset distribution is built | Every flop of the core is reset by the `rst_n` port directly. In the unit layouts the tree from the port meets recovery with at least 770 ps at WC (`csr_iq8`, `make pnr-csr_iq8`), but the 64-port builds are not laid out. The estimate takes about 1 ps per um for the flow's buffered lines at WC, from a trial layout of flops placed up to 990 um from a port (not a make target), and die edges of about 730 um (IQ64) and 900 um (CIOQ2), scaled from the cell area of `csr_iq8`. The tree from the port is then 0.3 to 0.5 ns short of the 1,391 ps of recovery slack that `make synth-iq64` finds without a tree. Synthesis times the port delay against every flop without a tree (`syn/README.rst`, section 4.2) |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | The gate-level case runs on the iq8 netlist only | cioq8 and the 64-port builds have not been run on a netlist, and both netlist simulations use zero delays (`dv/gls/README.rst`) |
