@@ -48,7 +48,7 @@ number of engines (1 in IQ64, 2 in CIOQ2).
 Port                Dir    Width          Description
 ==================  =====  =============  ==========================================
 clk                 in     1              Core clock, 480 MHz
-rst_n               in     1              Core reset, active low, asynchronous
+rst_n               in     1              Reset of the core, active low, asynchronous
 pclk                in     1              APB clock
 presetn             in     1              APB reset, active low, asynchronous
 rx_valid            in     P              Ingress word present, sampled in phase 0
@@ -86,12 +86,24 @@ faster than ``clk``. The block is signed off with ``pclk`` at up to 500 MHz.
 other devices accesses one of them, and is then ignored.
 
 Both resets are asserted asynchronously and must be released synchronously to
-their own clock by the system. Inside ``lps_csr`` each reset reaches the flops
-with a reset of the other reset domain only through ``lps_sync``. The held
+their own clock by the system. ``rst_n`` resets only the first stage of a
+registered distribution (``lps_reset``). That stage is one flop, and it clears
+a second stage of one flop for each unit instance and one for the register
+block and ``slot_start``. Each flop of the second stage resets the flops of
+its unit. The outputs of the second stage are called the core reset below. A flop of either stage is
+cleared asynchronously by the stage before it and loads 1 at every ``clk``
+edge. The core reset therefore falls when ``rst_n`` falls, after the clear to
+output delays of the two stages and without a ``clk`` edge, and rises at the
+second ``clk`` edge after ``rst_n`` is released. Every unit leaves reset at
+that edge. ``rst_n`` may be low for any time that meets the minimum pulse
+width of the first stage's flop.
+
+Inside ``lps_csr`` each reset reaches the flops with a reset of the other
+reset domain only through ``lps_sync``. The held
 access, loaded in the ``pclk`` domain and read by the core, and the response,
 loaded in the core domain and read by the APB port, carry no reset.
-``presetn`` reaches the held access through its load enable, and ``rst_n``
-reaches the response through its load enable. Each is read only while the
+``presetn`` reaches the held access through its load enable, and the core
+reset reaches the response through its load enable. Each is read only while the
 handshake holds it stable, so either reset can be asserted at any time. A
 reset of one domain alone is described in section 12.
 
@@ -101,9 +113,12 @@ reset of one domain alone is described in section 12.
 3.1 Phases
 ----------
 
-A phase counter runs from 0 to 7. It is 0 in the ``clk`` cycle in which
-``rst_n`` is released and advances at every rising edge after it. That cycle
-is phase 0 of slot 0. ``slot_start``
+A phase counter runs from 0 to 7. It is 0 from the release of the core reset
+(section 2.2) and advances at every rising edge after it. If ``rst_n`` is
+released in ``clk`` cycle *c*, that is after the edge that starts cycle *c*,
+the core reset is released after the edge that starts cycle *c* + 2, and
+cycle *c* + 2 is phase 0 of slot 0. Its closing edge samples the first
+``rx_word``. ``slot_start``
 is high in every phase 0. The slot number *s* counts slots from 0 after core
 reset, and the grant sequence number of slot *s* is ``s mod 256``.
 
@@ -787,16 +802,19 @@ a null cell.
 12. Resets
 ==========
 
-The registers live in the core domain and are reset by ``rst_n``. The APB
-port holds the access state machine, which is reset by ``presetn``, and the
-request to the core, which is clocked by ``pclk`` and reset by ``rst_n``. An
+The registers live in the core domain and are reset by the core reset
+(section 2.2). The APB port holds the access state machine, which is reset by
+``presetn``, and the request to the core, which is clocked by ``pclk`` and
+reset by the core reset. An
 APB reset therefore never disturbs a request that the core is carrying out.
 
 12.1 APB access timing
 ----------------------
 
 An edge count in this section starts at the first edge after the change it
-refers to. A change within the setup time of an edge, or a reset released
+refers to. A count from the release of the core reset starts after the
+``clk`` edge that starts phase 0 of slot 0, and a count from its fall starts
+after the fall of ``rst_n``. A change within the setup time of an edge, or a reset released
 within the recovery time of an edge, can be caught at that edge or at the
 next one, and the count can then start at either.
 
@@ -809,7 +827,8 @@ samples the setup phase.
 Condition                  First ``pclk`` edge at which it holds
 =========================  ======================================================
 Port out of APB reset      Sixth edge after ``presetn`` is released
-Core seen up               Fifth edge after ``rst_n`` is released (section 12.2)
+Core seen up               Fifth edge after the core reset is released
+                           (section 12.2)
 Previous acknowledge low   Third edge after the core lowers the acknowledge of
                            the previous access
 Request side free          Third edge after the request side is free. Applies
@@ -843,20 +862,23 @@ low, so that access is taken later than its setup edge.
 
 A core reset alone clears every link state, image, ring, credit, deficit,
 arbiter pointer, counter and register, and restarts the slot counter. While
-``rst_n`` is low ``tx_valid`` and every ``xbar_cfg`` valid bit are low and
-``rx_word`` is ignored. The crossbar delay line is lost, so the cells of
+the core reset is low, from the fall of ``rst_n`` until the start of phase 0
+of slot 0, ``tx_valid``, ``slot_start`` and every ``xbar_cfg`` valid bit are
+low and ``rx_word`` is ignored. The crossbar delay line is lost, so the cells of
 grants that departed before the reset find no configuration and are dropped
 at the crossbar. The line cards keep every other cell, and the snapshots
 restore the image after bring-up.
 
 The APB port sees the core reset through synchronizers. It treats the core as
-in reset from the third ``pclk`` edge after ``rst_n`` falls to the fourth
-``pclk`` edge after ``rst_n`` rises. An access that the port has not taken
+in reset from the third ``pclk`` edge after the core reset falls to the fourth
+``pclk`` edge after the core reset rises. An access that the port has not taken
 when one of these edges samples it completes with ``pslverr`` at the next
 edge. An access that is waiting for the core at the third edge after the fall
 completes with ``pslverr`` at the fourth, unless the core has answered it
-before. An access whose setup phase is sampled after the fourth edge after
-the release completes normally.
+before. The core reset clears the request of such an access, so a write is
+never carried out after the release, even when the core reset is shorter
+than the wait. An access whose setup phase is sampled after the fourth edge
+after the release completes normally.
 
 12.3 APB reset
 --------------

@@ -127,7 +127,10 @@ A phase counter runs from 0 to 7. It is 0 in the ``clk`` cycle in which
 is phase 0 of slot 0. The card's
 slots need not be aligned with the scheduler's, but the system must deliver
 each grant word in phase 0 of a card slot and take each ingress word in the
-same phase. The fixed phases are given in the following table.
+same phase. The scheduler starts its slot 0 two ``clk`` cycles after the
+release of its own ``rst_n`` (Lipsia-SCH specification, section 3.1), so a
+card whose ``rst_n`` is released two cycles after the scheduler's runs in the
+scheduler's phases. The fixed phases are given in the following table.
 
 =====  =========================================================================
 Phase  Event

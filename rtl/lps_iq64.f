@@ -1,5 +1,6 @@
 rtl/lps_pkg.sv
 rtl/lps_sync.sv
+rtl/lps_reset.sv
 rtl/lps_slot_timer.sv
 rtl/lps_ram_1r1w.sv
 rtl/lps_ram_1rw.sv

@@ -106,6 +106,9 @@ package lps_pkg;
   localparam int unsigned PHASE_W = 3;
   localparam int unsigned SLOT_CYCLES = 8;
 
+  // clk edges from the release of rst_n to the release of the core (lps_reset)
+  localparam int unsigned RESET_STAGES = 2;
+
   localparam int unsigned WORD_W = 64;
   localparam int unsigned CRC_W = 16;
 

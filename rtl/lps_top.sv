@@ -37,12 +37,14 @@ module lps_top
 );
 
   // ===========================================================================
-  // Slot timers
+  // Core reset and slot timers
   // ===========================================================================
 
-  // Every unit instance runs its own copy of the slot timer. The copies leave
-  // reset together and stay equal, and each drives the phase decode of one
-  // unit only, to avoid a phase register fanning out across the whole block.
+  // Every unit instance has its own copy of the core reset and of the slot
+  // timer. The reset copies leave reset at the same edge, so the timer copies
+  // stay equal, and each copy reaches one unit only, so that neither the
+  // reset nor a phase register fans out across the whole block. The last copy
+  // serves the register block and the timer of slot_start.
   localparam int unsigned UNIT_LINK = 0;
   localparam int unsigned UNIT_IMAGE = P;
   localparam int unsigned UNIT_CREDIT = P + 1;
@@ -51,15 +53,28 @@ module lps_top
   localparam int unsigned UNIT_GRANT_TX = P + 4;
   localparam int unsigned UNIT_MATCH = P + 5;
   localparam int unsigned UNITS = P + 5 + E;
+  localparam int unsigned UNIT_CSR = UNITS;
 
+  logic [    UNITS:0]              unit_rst_n;
+  logic                            core_rst_n;
   logic [PHASE_W-1:0]              phase;
   logic [ SLOT_W-1:0]              slot;
   logic [  UNITS-1:0][PHASE_W-1:0] unit_phase;
   logic [  UNITS-1:0][ SLOT_W-1:0] unit_slot;
 
+  lps_reset #(
+      .COPIES(UNITS + 1)
+  ) u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .copy_rst_n(unit_rst_n)
+  );
+
+  assign core_rst_n = unit_rst_n[UNIT_CSR];
+
   lps_slot_timer u_timer (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(core_rst_n),
       .phase(phase),
       .slot (slot)
   );
@@ -67,13 +82,15 @@ module lps_top
   for (genvar u = 0; u < UNITS; u++) begin : g_timer
     lps_slot_timer u_timer (
         .clk  (clk),
-        .rst_n(rst_n),
+        .rst_n(unit_rst_n[u]),
         .phase(unit_phase[u]),
         .slot (unit_slot[u])
     );
   end
 
-  assign slot_start = (phase == PH_RX_SAMPLE);
+  // The phase is 0 for as long as the core is in reset, so slot_start is
+  // held low until phase 0 of slot 0.
+  assign slot_start = core_rst_n && phase == PH_RX_SAMPLE;
 
   // ===========================================================================
   // Unit interconnect
@@ -125,7 +142,7 @@ module lps_top
         .rx_ops_t(lps_rx_ops_t)
     ) u_link_rx (
         .clk       (clk),
-        .rst_n     (rst_n),
+        .rst_n     (unit_rst_n[UNIT_LINK+p]),
         .phase     (unit_phase[UNIT_LINK+p]),
         .slot      (unit_slot[UNIT_LINK+p]),
         .rx_valid  (rx_valid[p]),
@@ -171,7 +188,7 @@ module lps_top
       .img_rd_rsp_t(lps_img_rd_rsp_t)
   ) u_voq_image (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (unit_rst_n[UNIT_IMAGE]),
       .phase     (unit_phase[UNIT_IMAGE]),
       .rx_ops    (rx_ops),
       .link_down (link_down),
@@ -195,7 +212,7 @@ module lps_top
       .grant_t(lps_grant_t)
   ) u_credit (
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (unit_rst_n[UNIT_CREDIT]),
       .phase      (unit_phase[UNIT_CREDIT]),
       .link       (link),
       .global_cfg (global_cfg),
@@ -223,7 +240,7 @@ module lps_top
       .CFG(CFG)
   ) u_req (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (unit_rst_n[UNIT_REQ]),
       .phase       (unit_phase[UNIT_REQ]),
       .global_cfg  (global_cfg),
       .port_cfg    (port_cfg),
@@ -244,7 +261,7 @@ module lps_top
         .grant_t(lps_grant_t)
     ) u_match (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (unit_rst_n[UNIT_MATCH+e]),
         .phase        (unit_phase[UNIT_MATCH+e]),
         .slot         (unit_slot[UNIT_MATCH+e]),
         .req_full     (req_full),
@@ -269,7 +286,7 @@ module lps_top
       .grant_t(lps_grant_t)
   ) u_align (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (unit_rst_n[UNIT_ALIGN]),
       .phase        (unit_phase[UNIT_ALIGN]),
       .slot         (unit_slot[UNIT_ALIGN]),
       .commit       (commit),
@@ -289,7 +306,7 @@ module lps_top
       .grant_t(lps_grant_t)
   ) u_grant_tx (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (unit_rst_n[UNIT_GRANT_TX]),
       .phase   (unit_phase[UNIT_GRANT_TX]),
       .slot    (unit_slot[UNIT_GRANT_TX]),
       .tx_rec  (tx_rec),
@@ -324,7 +341,7 @@ module lps_top
       .pslverr    (pslverr),
       .irq        (irq),
       .clk        (clk),
-      .rst_n      (rst_n),
+      .rst_n      (core_rst_n),
       .global_cfg (global_cfg),
       .port_cfg   (port_cfg),
       .port_status(port_status),
@@ -344,12 +361,12 @@ module lps_top
 `ifndef SYNTHESIS
   for (genvar u = 0; u < UNITS; u++) begin : g_assert_timer
     a_timer_copy :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!core_rst_n)
       unit_phase[u] == phase && unit_slot[u] == slot);
   end
 
   a_slot_start_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!core_rst_n)
     slot_start |=> !slot_start [* (SLOT_CYCLES - 1)]);
 `endif
 

@@ -114,8 +114,8 @@ if {!$slice} {
 
 # Every path between clk and pclk ends at a synchronizer, at the held request
 # payload or at the read response, which are sampled only after a handshake
-# through lps_sync. The release of rst_n into the pclk flops of lps_csr is
-# also such a path. Each is bounded by one period of its capturing clock,
+# through lps_sync. The release of the core reset into the pclk flops of
+# lps_csr is also such a path. Each is bounded by one period of its capturing clock,
 # without clock latency, so that the data settles within one destination
 # cycle of the synchronized control. Hold is cut, because the two clocks have
 # no phase relation.

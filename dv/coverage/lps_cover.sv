@@ -461,7 +461,7 @@ bind lps_top lps_cover #(
     .CFG(CFG)
 ) u_cover (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (core_rst_n),
     .presetn      (presetn),
     .rx_valid     (rx_valid),
     .rx_word      (rx_word),

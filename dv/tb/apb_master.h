@@ -38,6 +38,7 @@ class ApbMaster {
   // APB reset: back to idle with the pins released
   void reset();
   const ApbResult& result() const { return result_; }
+  bool idle() const { return state_ == kIdle && !pending_; }
 
   // Called just before each rising edge of pclk with the slave outputs and
   // the time of the edge.

@@ -32,11 +32,15 @@ constexpr int kWirePorts = 64;
 constexpr uint32_t kIrqBits = LPS_IRQ_LINK_DOWN_MASK | LPS_IRQ_FORCED_DOWN_MASK | LPS_IRQ_RTT_ERR_MASK;
 
 // reset crossing of the APB port, in pclk edges after the change
-constexpr long kCoreSeenFrom = 3;       // core shown in reset after rst_n falls
-constexpr long kCoreSeenUntil = 4;      // core shown in reset until after rst_n rises
+constexpr long kCoreSeenFrom = 3;       // core shown in reset after the core reset falls
+constexpr long kCoreSeenUntil = 4;      // core shown in reset until after its release
 constexpr long kApbTakeFrom = 6;        // first edge that takes an access after presetn rises
 constexpr long kApbQuiet = 16;          // idle edges before a write cut by an APB reset
 constexpr long kHoldSlots = 64;         // LINK_DOWN hold after core reset
+
+// core reset release, in clk rises after rst_n rises
+constexpr int kResetStages = 2;
+constexpr int kEarlyLimit = 8;          // CTRL reads tried until one completes after a core reset
 
 uint32_t quantum_field(const std::array<int, kClasses>& quantum) {
   uint32_t value = 0;
@@ -191,6 +195,12 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
     }
   }
 
+  // A pulse starts on a falling clk edge and must end before the next rise.
+  for (const ResetSpec& reset : spec.resets)
+    if (reset.pulse >= static_cast<long>(kClkHalf))
+      throw std::runtime_error("reset pulse of " + std::to_string(reset.pulse) + " ps is not shorter than the " +
+                               std::to_string(kClkHalf) + " ps from a falling clk edge to the next rise");
+
   // quanta written after every core reset
   quantum_.assign(kPorts, {1, 1, 1, 1});
   quantum_written_.assign(kPorts, false);
@@ -230,7 +240,7 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
   stats_.snapshots_inflight.assign(spec.targets.size(), 0);
 
   // DUT
-  context_.assertOn(spec.assertions);
+  context_.assertOn(false);
   top_ = std::make_unique<Vtop>(&context_, "top");
   top_->clk = 0;
   top_->pclk = 0;
@@ -264,6 +274,17 @@ Bench::~Bench() { top_->final(); }
 
 void Bench::advance() {
   const uint64_t time = std::min(next_clk_, next_pclk_);
+
+  // end of a short rst_n pulse, ahead of any clock edge at the same time
+  if (pulse_end_ != 0 && pulse_end_ <= time) {
+    now_ = pulse_end_;
+    context_.time(now_);
+    pulse_end_ = 0;
+    release_rst_n();
+    if (spec_.check("compare")) check_reset_outputs();
+    return;
+  }
+
   now_ = time;
   context_.time(time);
   const bool clk_edge = next_clk_ == time;
@@ -294,6 +315,7 @@ void Bench::advance() {
     if (pclk_) ++pclk_rises_;
   }
   top_->eval();
+  if (clk_edge && clk_ && release_edges_ > 0 && --release_edges_ == 0) core_released();
 
   // inputs change on falling edges
   const bool clk_fell = clk_edge && !clk_;
@@ -306,7 +328,7 @@ void Bench::advance() {
       apb_release_rises_ = pclk_rises_;
       top_->presetn = 1;
     }
-    if (prime_ && !apb_in_reset_ && pclk_rises_ >= prime_after_rises_) {
+    if (prime_ && !apb_in_reset_ && apb_.idle() && pclk_rises_ >= prime_after_rises_) {
       prime_ = false;
       apb_.start_now(false, LPS_CTRL, 0);
     }
@@ -329,20 +351,81 @@ void Bench::advance() {
 
 void Bench::clk_fall() {
   if (release_pending_) {
-    // The release cycle is phase 0 of slot 0: its rising edge samples rx_word.
     release_pending_ = false;
-    top_->rst_n = 1;
-    core_in_reset_ = false;
-    phase_ = 0;
-    core_release_ = reset_edge();
-    if (prime_) prime_after_rises_ = pclk_rises_ + kCoreSeenUntil + (core_release_.near_edge ? 1 : 0);
-    release_core();
+    release_rst_n();
   }
+  if (core_in_reset_ && spec_.check("compare")) check_reset_outputs();
   if (phase_ == 0) {
     slot_work();
+  } else if (release_edges_ > 0) {
+    drive_release_words();
   } else {
     drive_idle();
     if (!core_in_reset_ && spec_.check("compare")) phase_checks();
+  }
+}
+
+// rst_n rises in cycle c. The core reset follows at the rise that starts
+// cycle c + 2, which is phase 0 of slot 0.
+void Bench::release_rst_n() {
+  top_->rst_n = 1;
+  top_->eval();
+  rst_release_ = reset_edge();
+  release_edges_ = kResetStages;
+  phase_ = kPhases - kResetStages;
+}
+
+void Bench::core_released() {
+  core_in_reset_ = false;
+  core_release_ = reset_edge();
+  if (prime_) prime_after_rises_ = pclk_rises_ + kCoreSeenUntil + (core_release_.near_edge ? 1 : 0);
+  release_core();
+}
+
+// outputs while the core reset is low, reported once per reset
+void Bench::check_reset_outputs() {
+  if (reset_outputs_reported_) return;
+  int xbar_valid = 0;
+  for (int e = 0; e < kEngines; ++e)
+    for (int o = 0; o < kPorts; ++o) {
+      const int bit = (e * kWirePorts + o) * kXbarBits + kXbarBits - 1;
+      xbar_valid += (top_->xbar_cfg[bit / 32] >> (bit % 32)) & 1;
+    }
+  if (top_->tx_valid == 0 && xbar_valid == 0 && !top_->slot_start) return;
+
+  reset_outputs_reported_ = true;
+  std::ostringstream text;
+  text << "tx_valid " << hex(top_->tx_valid) << ", slot_start " << static_cast<int>(top_->slot_start) << " and "
+       << xbar_valid << " xbar_cfg valid bits during core reset at " << now_ << " ps";
+  if (top_->rst_n) text << ", cycle c + " << kResetStages - release_edges_ << " after rst_n rose in cycle c";
+  fail("compare", text.str());
+}
+
+// Valid ingress words with good CRC and no range error in the cycles before
+// phase 0 of slot 0, which the block must ignore
+void Bench::drive_release_words() {
+  const auto noise = [this]() {
+    fill_state_ ^= fill_state_ << 13;
+    fill_state_ ^= fill_state_ >> 7;
+    fill_state_ ^= fill_state_ << 17;
+    return fill_state_;
+  };
+  top_->rx_valid = kPorts == 64 ? ~uint64_t{0} : (uint64_t{1} << kPorts) - 1;
+  for (int p = 0; p < kPorts; ++p) {
+    IngressWord word;
+    word.seq = static_cast<int>(noise() & 0xFF);
+    word.arr_count = 2;
+    for (Arrival& arrival : word.arr) {
+      arrival.out_port = static_cast<int>(noise() % kPorts);
+      arrival.tclass = static_cast<int>(noise() % kClasses);
+    }
+    word.snap_count = static_cast<int>(noise() % (kSnapMax + 1));
+    word.status = static_cast<int>(noise() & 7);
+    word.egress_fc = static_cast<int>(noise() & (kEngines == 1 ? 1 : 0xFF));
+    word.egress_empty = kEngines == 2 && (noise() & 1);
+    const uint64_t sealed = encode(word);
+    top_->rx_word[2 * p] = static_cast<uint32_t>(sealed);
+    top_->rx_word[2 * p + 1] = static_cast<uint32_t>(sealed >> 32);
   }
 }
 
@@ -356,8 +439,16 @@ void Bench::run_slots(long slots) {
   while (bench_slot_ < until && !stop_) advance();
 }
 
+// Verilator clears a flop of an asynchronous reset only on an edge of its
+// reset. A copy of the core reset whose stage before it starts at 0 therefore
+// keeps its random initial value, and so do the units behind it, until the
+// clk edges clear them. The outputs are checked and the assertions switched
+// on after the first edges in reset.
 void Bench::reset_both() {
-  run_cycles(40);
+  run_cycles(kResetStages);
+  context_.assertOn(spec_.assertions);
+  if (spec_.check("compare")) check_reset_outputs();
+  run_cycles(40 - kResetStages);
   apb_release_pending_ = true;
   while (apb_in_reset_) advance();
   run_cycles(5);
@@ -397,13 +488,30 @@ void Bench::reset_core(const ResetSpec& reset) {
                                   : registers_->type(reset.address) == lps::REG_UNMAPPED;
     start_waiting_access(reset);
   }
+
+  // A pulse starts on a falling clk edge, so that it ends before the next rise.
+  if (reset.pulse > 0)
+    while ((clk_ || next_clk_ != now_ + kClkHalf) && !stop_) advance();
+
+  const uint64_t tx_valid_before = top_->tx_valid;
   top_->rst_n = 0;
   top_->eval();
-  const ResetEdge fall = reset_edge();
+  core_fall_ = reset_edge();
   core_in_reset_ = true;
+  release_edges_ = 0;
+  reset_outputs_reported_ = false;
   had_core_reset_ = true;
   ++epoch_;
   model_.reset();
+
+  // outputs low at once, without a clk edge
+  if (spec_.check("compare")) {
+    check_reset_outputs();
+    if (!reset_outputs_reported_)
+      figure("outputs at the fall of rst_n", "tx_valid " + hex(tx_valid_before) + " before, low at once");
+  }
+  if (reset.pulse > 0) pulse_end_ = now_ + static_cast<uint64_t>(reset.pulse);
+  if (!reset.early) prime_access(kRtt << LPS_CTRL_R_SHIFT, -1, "core reset");
 
   // The waiting access ends with pslverr on the fourth edge after the fall,
   // unless the core answered it before.
@@ -411,12 +519,12 @@ void Bench::reset_core(const ResetSpec& reset) {
     while (!apb_.result().done && !stop_) advance();
     const ApbResult& result = apb_.result();
     const long cut_edge = kCoreSeenFrom + 1;
-    const long latest = cut_edge + (fall.near_edge ? 1 : 0);
-    const long edge = edges_after(fall, result.ready_edge);
+    const long latest = cut_edge + (core_fall_.near_edge ? 1 : 0);
+    const long edge = edges_after(core_fall_, result.ready_edge);
     const bool cut = result.error && (edge == cut_edge || edge == latest);
     const bool answered = result.error == error_predicted && edge <= latest;
     const std::string access = std::string(reset.write ? "write " : "read ") + hex32(reset.address);
-    const std::string when = " on pclk edge " + std::to_string(edge) + " after rst_n fell";
+    const std::string when = " on pclk edge " + std::to_string(edge) + " after the core reset fell";
     if (result.timeout)
       fail("reset", access + " waiting for the core at the core reset timed out");
     else if (!cut && !answered)
@@ -426,16 +534,95 @@ void Bench::reset_core(const ResetSpec& reset) {
     else
       figure("access cut by the core reset", access + (result.error ? " answered pslverr" : " completed") + when);
   }
-  run_cycles(40 + static_cast<long>(rng_() % 8));
-  prime_access(kRtt << LPS_CTRL_R_SHIFT, -1, "core reset");
-  release_pending_ = true;
-  while (core_in_reset_) advance();
+  if (reset.pulse == 0) {
+    run_cycles(40 + static_cast<long>(rng_() % 8));
+    release_pending_ = true;
+  }
+  if (reset.early) {
+    early_accesses();
+    return;
+  }
+  while (core_in_reset_ && !stop_) advance();
   finish_primed_access();
+}
+
+// CTRL reads back to back from the first pclk cycle after rst_n rises, the
+// second sampled on the fourth edge after the core release when the bus is
+// free by then, until one completes
+void Bench::early_accesses() {
+  const uint32_t expected = kRtt << LPS_CTRL_R_SHIFT;
+  while (!top_->rst_n && !stop_) advance();
+  while (pclk_rises_ <= rst_release_.rises && !stop_) advance();
+
+  bool completed = false;
+  for (int k = 0; k < kEarlyLimit && !completed && !stop_; ++k) {
+    if (k == 1) {
+      while (core_in_reset_ && !stop_) advance();
+      while (pclk_rises_ < core_release_.rises + kCoreSeenUntil - 1 && !stop_) advance();
+    }
+    // the pins change on the next pclk fall, so the next rise samples the setup phase
+    apb_.start_now(false, LPS_CTRL, 0);
+    while (!apb_.result().done && !stop_) advance();
+    if (stop_) return;
+    const ApbResult result = apb_.result();
+    completed = !result.timeout && !result.error;
+
+    std::ostringstream text;
+    text << "CTRL read " << k + 1 << " after the core reset, setup on pclk edge "
+         << edges_after(core_fall_, result.setup_edge) << " after the fall and "
+         << edges_after(core_release_, result.setup_edge) << " after the release, ";
+    if (result.timeout)
+      text << "timed out";
+    else
+      text << (result.error ? "pslverr" : "completed with " + hex32(result.rdata)) << " on edge "
+           << edges_after(core_release_, result.ready_edge) << " after the release";
+    const std::string wrong = early_outcome(result, expected);
+    if (wrong.empty())
+      figure("early access", text.str());
+    else
+      fail("reset", text.str() + ", expected " + wrong);
+  }
+  if (!completed && !stop_)
+    fail("reset", "no CTRL read completed within " + std::to_string(kEarlyLimit) + " reads after the core reset");
+}
+
+// An access that the port took before it saw the core reset ends with
+// pslverr on the edge after the third one that follows the fall. One sampled
+// from then to the fourth edge after the release ends with pslverr at once,
+// and a later one completes. Each change within the setup time of an edge
+// may be seen one edge later.
+std::string Bench::early_outcome(const ApbResult& result, uint32_t expected) const {
+  const long setup_fall = edges_after(core_fall_, result.setup_edge);
+  const long setup_release = edges_after(core_release_, result.setup_edge);
+  const long ready_fall = edges_after(core_fall_, result.ready_edge);
+  const long wait = static_cast<long>((result.ready_edge - result.setup_edge) / (2 * kPclkHalf));
+  std::vector<std::string> outcomes;
+  bool right = false;
+  for (int fall_late = 0; fall_late <= (core_fall_.near_edge ? 1 : 0); ++fall_late)
+    for (int rise_late = 0; rise_late <= (core_release_.near_edge ? 1 : 0); ++rise_late) {
+      const long first = kCoreSeenFrom + fall_late;
+      const long last = kCoreSeenUntil + rise_late;
+      if (setup_fall < first) {
+        right |= !result.timeout && result.error && ready_fall == first + 1;
+        outcomes.push_back("pslverr on edge " + std::to_string(first + 1) + " after the fall");
+      } else if (setup_release <= last) {
+        right |= !result.timeout && result.error && wait == 1;
+        outcomes.push_back("pslverr on the edge after the setup phase");
+      } else {
+        right |= !result.timeout && !result.error && result.rdata == expected;
+        outcomes.push_back("completion with " + hex32(expected));
+      }
+    }
+  if (right) return {};
+  std::string text;
+  for (const std::string& outcome : outcomes)
+    if (text.find(outcome) == std::string::npos) text += (text.empty() ? "" : " or ") + outcome;
+  return text;
 }
 
 // The access is placed on the pins for the first pclk cycle in which the
 // block must accept it: right at the APB release, or after the fourth pclk
-// edge that follows the core release (the fifth when rst_n rose within the
+// edge that follows the core release (the fifth when it came within the
 // setup time of an edge).
 void Bench::prime_access(uint32_t expected_ctrl, long after_rises, const std::string& which) {
   prime_ = true;
@@ -737,15 +924,6 @@ void Bench::slot_work() {
   const long tslot = traffic_slot();
 
   read_outputs();
-  if (core_in_reset_ && spec_.check("compare")) {
-    bool active = top_->tx_valid != 0;
-    for (int e = 0; e < kEngines; ++e)
-      for (int o = 0; o < kPorts; ++o) {
-        const int bit = (e * kWirePorts + o) * kXbarBits + kXbarBits - 1;
-        active |= (top_->xbar_cfg[bit / 32] >> (bit % 32)) & 1;
-      }
-    if (active) fail("compare", "tx_valid or an xbar_cfg valid bit high during core reset");
-  }
   if (!core_in_reset_) {
     if (spec_.check("compare")) compare_outputs();
     if (spec_.check("irq")) check_irq();
@@ -900,7 +1078,7 @@ void Bench::mismatch(int port, const std::string& what, uint64_t expected, uint6
 }
 
 void Bench::compare_outputs() {
-  if (dut_slot_ > 0 && !top_->slot_start) fail("compare", "slot_start low in phase 0");
+  if (!top_->slot_start) fail("compare", "slot_start low in phase 0 of slot " + std::to_string(dut_slot_));
   if (dut_slot_ > 0 && !model_) return;
   if (deferred_.active) {
     deferred_.seen.push_back(current_record());

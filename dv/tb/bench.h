@@ -51,7 +51,11 @@ class Bench {
   void run_slots(long slots);
   void reset_both();
   void reset_core(const ResetSpec& reset);
+  void release_rst_n();
+  void core_released();
   void release_core();
+  void check_reset_outputs();
+  void drive_release_words();
   void configure();
   bool wait_links_up(long limit);
 
@@ -71,6 +75,8 @@ class Bench {
   void start_waiting_access(const ResetSpec& reset);
   void prime_access(uint32_t expected_ctrl, long after_rises, const std::string& which);
   ApbResult finish_primed_access();
+  void early_accesses();
+  std::string early_outcome(const ApbResult& result, uint32_t expected) const;
 
   // pclk edges after a reset changes, counted from 1
   struct ResetEdge {
@@ -199,6 +205,9 @@ class Bench {
   int phase_ = 0;
   bool core_in_reset_ = true;
   bool release_pending_ = false;
+  int release_edges_ = 0;               // clk rises left until the core reset is released
+  uint64_t pulse_end_ = 0;              // ps at which a short rst_n pulse ends, or 0
+  bool reset_outputs_reported_ = false;
   bool apb_in_reset_ = true;
   bool apb_release_pending_ = false;
   long pclk_rises_ = 0;
@@ -206,6 +215,8 @@ class Bench {
   long prime_after_rises_ = 0;
   uint32_t prime_expected_ = 0;
   std::string prime_name_;
+  ResetEdge core_fall_;
+  ResetEdge rst_release_;
   ResetEdge core_release_;
   bool pready_in_reset_ = false;
 

@@ -363,10 +363,28 @@ CaseSpec load_case(const std::string& path) {
       else if (domain == "apb") reset.domain = ResetSpec::kApb;
       else line.fail("unknown reset " + domain);
       reset.at = line.integer();
-      if (line.more()) {
-        if (line.word() != "during") line.fail("reset takes during after its slot");
+      while (line.more()) {
+        const std::string option = line.word();
+        if (option == "pulse" || option == "early") {
+          if (reset.domain != ResetSpec::kCore) line.fail(option + " is given for a core reset only");
+          if (option == "early") {
+            reset.early = true;
+            continue;
+          }
+          reset.pulse = line.integer();
+          if (reset.pulse <= 0) line.fail("reset pulse width must be positive");
+          continue;
+        }
+        if (option != "during") line.fail("reset takes pulse, early or during after its slot");
+        // The access cut by a pulse holds the bus past the first pclk cycle
+        // after the release.
+        if (reset.early && reset.pulse > 0)
+          line.fail("early cannot follow an access cut by a reset pulse");
         const std::string kind = line.word();
         if (kind != "write" && kind != "read") line.fail("reset during takes write or read");
+        // Whether the core carries out a write cut by a pulse is not
+        // specified, because the core is up again before the request rises.
+        if (kind == "write" && reset.pulse > 0) line.fail("a reset pulse takes during read only");
         reset.during = true;
         reset.write = kind == "write";
         reset.address = line.address();
@@ -384,6 +402,7 @@ CaseSpec load_case(const std::string& path) {
         const bool control = reset.address == 0x0008 || reset.address == 0x000C ||
                              (reset.address >= 0x1000 && (offset == 0x00 || offset == 0x08));
         if (reset.late && !control) line.fail("late takes LINK_CFG, CREDIT_CFG, PORT_CTRL or QUANTUM");
+        break;
       }
       if (!spec.resets.empty() && reset.at <= spec.resets.back().at)
         line.fail("resets must be in slot order");

@@ -118,6 +118,8 @@ struct WatchSpec {
 struct ResetSpec {
   enum Domain { kCore, kApb } domain = kCore;
   long at = 0;
+  long pulse = 0;                 // ps of a core reset pulse within one clk cycle, 0 for a long reset
+  bool early = false;             // CTRL reads from the first pclk cycle after the release
   bool during = false;
   bool write = true;
   uint32_t address = 0;

@@ -28,6 +28,12 @@ constexpr int kLinkUp = 3;
 constexpr long kReadyLimit = 4000;      // slots
 constexpr long kBringUpLimit = 1500;    // slots
 constexpr long kDrainCheck = 64;        // slots between drain checks
+constexpr long kWithhold = 256;         // slots without ingress words after a loss of lock
+constexpr int kCoreDownEdges = 3;       // pclk edges until the APB port sees the core reset fall
+constexpr int kCoreUpEdges = 4;         // pclk edges until it sees the release
+constexpr uint64_t kEdgeMargin = 500;   // ps kept between a reset release and a pclk edge
+constexpr long kRestartSearch = 1000;   // slots searched for a restart with a pclk edge between
+constexpr uint32_t kSchedulerId = sys_tb::kEngines == 1 ? 0x4C100108u : 0x4C100208u;
 
 // card registers
 constexpr uint32_t kCardBuildId = 0x000;
@@ -37,6 +43,7 @@ constexpr uint32_t kGrantDelay = 0x00C;
 constexpr uint32_t kDramBaseLo = 0x018;
 constexpr uint32_t kDramBaseHi = 0x01C;
 constexpr uint32_t kDramPages = 0x020;
+constexpr uint32_t kLockLoss = 0x028;
 constexpr uint32_t kCardIrqStatus = 0x02C;
 constexpr uint32_t kCounterBase = 0x100;
 constexpr uint32_t kClassBase = 0x180;
@@ -120,10 +127,15 @@ Bench::Bench(const SysSpec& spec, VerilatedContext& context)
     egress_.emplace_back(pause, spec.xoff_threshold,
                          tb::seed_hash(spec.seed + "/egress/" + std::to_string(p)));
   }
+  // A core reset drops cells at the crossbar, so the checkers accept gaps in
+  // the cell sequence. The testbench then checks every gap against the cells
+  // it dropped.
   checkers_.resize(kCards);
   for (int o = 0; o < kCards; ++o)
-    for (int c = 0; c < kCards; ++c) checkers_[o].emplace_back(c, false);
+    for (int c = 0; c < kCards; ++c) checkers_[o].emplace_back(c, !spec.resets.empty());
   tx_history_.resize(kCards);
+  for (const itm_tb::RegisterWrite& write : spec.card.writes)
+    if (write.address == kLockLoss) lock_loss_ = static_cast<int>(write.data & 0xFF);
 
   // both resets asserted before the first edge
   top_ = std::make_unique<Vtop>(&context_, "top");
@@ -187,6 +199,7 @@ void Bench::advance() {
 
   if (pclk_edge && !pclk_ && !apb_in_reset_)
     apb_.rising_edge(top_->pready[apb_device_], top_->prdata[apb_device_], top_->pslverr[apb_device_], time);
+  if (pclk_edge && !pclk_) ++pclk_rises_;
   if (clk_edge && !clk_) clk_rise();
 
   if (clk_edge) {
@@ -204,12 +217,24 @@ void Bench::advance() {
   // inputs change on falling edges
   const bool clk_fell = clk_edge && !clk_;
   const bool pclk_fell = pclk_edge && !pclk_;
+  bool core_fell = false;
   if (clk_fell) clk_fall();
   if (pclk_fell) {
     if (apb_release_pending_) {
       apb_release_pending_ = false;
       apb_in_reset_ = false;
       top_->presetn = 1;
+    }
+    // The core reset falls on pclk, away from every clk edge, in phase 2 to 5
+    // of a slot whose grant words and configuration have been taken.
+    const long phase = ((cycle_ % kPhases) + kPhases) % kPhases;
+    if (reset_fall_pending_ && running_ && phase >= 2 && phase <= 5) {
+      reset_fall_pending_ = false;
+      core_in_reset_ = true;
+      core_fell = true;
+      top_->rst_n = 0;
+      reset_slots_.push_back(slot_);
+      reset_fall_rises_ = pclk_rises_;
     }
     const tb::ApbPins& pins = apb_.pins();
     // A bridge that shares PENABLE shows it to every device, selected or not.
@@ -223,6 +248,7 @@ void Bench::advance() {
     top_->pstrb = pins.pstrb;
   }
   if (clk_fell || pclk_fell) top_->eval();
+  if (core_fell) check_reset_outputs("at the fall of rst_n in slot " + std::to_string(slot_));
 
   // The first failure is reported, and the assertions are switched off so
   // that a failing one does not flood the log while the checks run on.
@@ -238,7 +264,14 @@ void Bench::run_slots(long slots) {
   while (slot_ < until && !stop_) advance();
 }
 
+// Verilator clears a flop of an asynchronous reset only on an edge of its
+// reset, so the copies of the core reset and the units behind them keep
+// random initial values until the clk edges clear them. The assertions are
+// switched on after the second clk edge in reset.
 void Bench::reset_all() {
+  context_.assertOn(false);
+  while (now_ < static_cast<uint64_t>(kResetStages) * 2 * kClkHalf) advance();
+  context_.assertOn(true);
   for (int k = 0; k < 80; ++k) advance();
   apb_release_pending_ = true;
   while (apb_in_reset_) advance();
@@ -246,6 +279,24 @@ void Bench::reset_all() {
   release_pending_ = true;
   while (core_in_reset_) advance();
   run_slots(spec_.offset_max + 1);
+}
+
+bool Bench::scheduler_up() const { return running_ && !core_in_reset_ && cycle_ >= epoch_ * kPhases; }
+
+// grant words, slot_start and crossbar configuration held low in core reset
+void Bench::check_reset_outputs(const std::string& when) {
+  if (top_->slot_start) fail("reset", "slot_start high " + when);
+  for (int p = 0; p < kCards; ++p)
+    if (top_->tx_valid[p]) fail("reset", "tx_valid of port " + std::to_string(p) + " high " + when);
+  for (int e = 0; e < 2; ++e)
+    for (int o = 0; o < kCards; ++o)
+      if ((top_->xbar_cfg[e][o] >> 6) & 1)
+        fail("reset", "xbar_cfg valid of engine " + std::to_string(e) + " output " + std::to_string(o) + " high " +
+                          when);
+}
+
+uint64_t Bench::fall_time(long cycle) const {
+  return cycle_fall_ + static_cast<uint64_t>(cycle - cycle_) * 2 * kClkHalf;
 }
 
 tb::ApbResult Bench::transfer(int device, bool write, uint32_t address, uint32_t data) {
@@ -265,17 +316,19 @@ uint32_t Bench::reg_read(int device, uint32_t address) { return transfer(device,
 
 void Bench::reg_write(int device, uint32_t address, uint32_t data) { transfer(device, true, address, data); }
 
-// scheduler first, then the cards with CTRL.enable last
-void Bench::configure() {
-  for (int k = 0; k < 64; ++k) advance();
-
+void Bench::configure_scheduler() {
   const uint32_t scheduler_id = reg_read(kScheduler, LPS_BUILD_ID);
-  const uint32_t scheduler_expected = kEngines == 1 ? 0x4C100108u : 0x4C100208u;
-  if (scheduler_id != scheduler_expected)
-    fail("registers", "scheduler BUILD_ID " + hex32(scheduler_id) + ", expected " + hex32(scheduler_expected));
+  if (scheduler_id != kSchedulerId)
+    fail("registers", "scheduler BUILD_ID " + hex32(scheduler_id) + ", expected " + hex32(kSchedulerId));
   if (spec_.credit_capacity != 128)
     reg_write(kScheduler, LPS_CREDIT_CFG, static_cast<uint32_t>(spec_.credit_capacity));
   reg_write(kScheduler, LPS_CTRL, LPS_CTRL_ENABLE_MASK | static_cast<uint32_t>(spec_.rtt) << LPS_CTRL_R_SHIFT);
+}
+
+// scheduler first, then the cards with CTRL.enable last
+void Bench::configure() {
+  for (int k = 0; k < 64; ++k) advance();
+  configure_scheduler();
 
   const uint32_t card_expected = kEngines == 1 ? 0x4C014108u : 0x4C014208u;
   for (auto& card : cards_) {
@@ -303,7 +356,7 @@ void Bench::configure() {
 }
 
 // LINK_UP on every port, r and delay checked
-bool Bench::bring_up() {
+bool Bench::bring_up(bool first) {
   const long up_by = slot_ + kBringUpLimit;
   std::array<uint32_t, kCards> status{};
   while (!stop_ && slot_ < up_by) {
@@ -336,6 +389,10 @@ bool Bench::bring_up() {
                           std::to_string(spec_.rtt - expected));
     }
   }
+  if (!first) {
+    figure("links up again at slot", std::to_string(slot_) + ", port RTT " + rtts);
+    return up;
+  }
   figure("links up at slot", std::to_string(slot_));
   figure("port RTT g+D+i", rtts + ", R " + std::to_string(spec_.rtt));
   std::string offsets;
@@ -345,19 +402,121 @@ bool Bench::bring_up() {
 }
 
 // =============================================================================
+// Scheduler core reset during traffic
+// =============================================================================
+
+tb::ApbResult Bench::probe(uint32_t address) {
+  apb_device_ = kScheduler;
+  apb_.start(false, address, 0);
+  do advance();
+  while (!apb_.result().done);
+  return apb_.result();
+}
+
+// First slot from the earliest whose release has a pclk rising edge between
+// the release of rst_n and that of the core reset, clear of both. The APB
+// port must count its edges from the core reset, and that edge shows it.
+long Bench::restart_slot(long earliest, int& edges_between) const {
+  const uint64_t period = 2 * kPclkHalf;
+  for (long slot = earliest; slot < earliest + kRestartSearch; ++slot) {
+    const uint64_t release = fall_time(slot * kPhases - kResetStages);
+    const uint64_t core_up = release + (2 * kResetStages - 1) * kClkHalf;
+    const uint64_t from = release + kEdgeMargin;
+    const uint64_t edge = kPclkOffset + (from - kPclkOffset + period - 1) / period * period;
+    if (edge + kEdgeMargin <= core_up) {
+      edges_between = 1;
+      return slot;
+    }
+  }
+  edges_between = 0;
+  return earliest;
+}
+
+// rst_n of the scheduler falls during traffic while the cards run on. It is
+// released so that the new slot 0 starts in a phase 0 of the cards, and the
+// scheduler is configured and brought up again. Scheduler reads around the
+// reset check the APB port against the core reset.
+void Bench::core_reset(const ResetSpec& reset) {
+  const size_t index = reset_slots_.size();
+  reset_fall_pending_ = true;
+  while (reset_fall_pending_) advance();
+  const long fall = reset_slots_.back();
+
+  const auto text = [](const tb::ApbResult& result) {
+    return "with setup at " + std::to_string(result.setup_edge) + " ps, pready at " +
+           std::to_string(result.ready_edge) + " ps, pslverr " + std::to_string(result.error) +
+           (result.timeout ? ", timed out" : "");
+  };
+  const uint64_t period = 2 * kPclkHalf;
+
+  // accesses in the reset
+  while (pclk_rises_ <= reset_fall_rises_ + kCoreDownEdges) advance();
+  for (int k = 0; k < 2; ++k) {
+    const tb::ApbResult result = probe(LPS_BUILD_ID);
+    if (!result.error || result.timeout || result.ready_edge != result.setup_edge + period)
+      fail("reset", "scheduler read in the core reset " + text(result) + ", pslverr at once expected");
+  }
+
+  // release at a slot boundary of the cards
+  int between = 0;
+  const long restart = restart_slot(std::max(fall + reset.length, slot_ + 2), between);
+  if (!between)
+    fail("reset", "no restart within " + std::to_string(kRestartSearch) +
+                      " slots with a pclk edge between the two releases");
+  release_cycle_ = restart * kPhases - kResetStages;
+  const uint64_t release = fall_time(release_cycle_);
+  const uint64_t core_up = release + (2 * kResetStages - 1) * kClkHalf;
+  epoch_ = restart;
+  scheduler_missed_.fill(0);
+  while (core_in_reset_) advance();
+
+  // Accesses from the release on. The first is set up at the fourth pclk
+  // edge after the core reset rises, the last refused, or at the fifth, the
+  // first taken, alternating between resets.
+  const uint64_t first_edge = kPclkOffset + (core_up - kPclkOffset + period) / period * period;
+  const int target = kCoreUpEdges + static_cast<int>(index % 2);
+  while (now_ < first_edge + static_cast<uint64_t>(target - 3) * period) advance();
+  bool taken = false;
+  for (int k = 0; k < 8 && !taken; ++k) {
+    const tb::ApbResult result = probe(LPS_BUILD_ID);
+    const long edge = static_cast<long>((result.setup_edge - first_edge) / period) + 1;
+    if (k == 0 && edge != target)
+      fail("reset", "first read after the release set up at edge " + std::to_string(edge) + ", not " +
+                        std::to_string(target));
+    taken = edge > kCoreUpEdges;
+    const std::string where = "scheduler read set up at pclk edge " + std::to_string(edge) +
+                              " after the core reset release " + text(result);
+    if (!taken && (!result.error || result.timeout || result.ready_edge != result.setup_edge + period))
+      fail("reset", where + ", pslverr at once expected");
+    if (taken && (result.error || result.timeout || result.rdata != kSchedulerId))
+      fail("reset", where + " read " + hex32(result.rdata) + ", BUILD_ID expected");
+  }
+
+  figure("core reset", "falls in slot " + std::to_string(fall) + ", slot 0 again in slot " +
+                           std::to_string(restart) + ", rst_n released at " + std::to_string(release) +
+                           " ps, core reset at " + std::to_string(core_up) + " ps");
+  configure_scheduler();
+  if (!bring_up(false)) generating_ = false;
+}
+
+// =============================================================================
 // Cycle work
 // =============================================================================
 
 // Outputs and handshakes are sampled just before the rising edge that ends
 // their cycle. The cards' phases are those of the scheduler.
 void Bench::clk_rise() {
-  if (core_in_reset_) return;
-  const int phase = static_cast<int>(cycle_ % kPhases);
-  if (static_cast<bool>(top_->slot_start) != (phase == 0))
-    fail("timing", "scheduler slot_start " + std::to_string(top_->slot_start) + " in phase " + std::to_string(phase));
-  if (phase != 0)
-    for (int p = 0; p < kCards; ++p)
-      if (top_->tx_valid[p]) fail("timing", "tx_valid of port " + std::to_string(p) + " in phase " + std::to_string(phase));
+  if (!running_) return;
+  const int phase = static_cast<int>(((cycle_ % kPhases) + kPhases) % kPhases);
+  if (scheduler_up()) {
+    if (static_cast<bool>(top_->slot_start) != (phase == 0))
+      fail("timing", "scheduler slot_start " + std::to_string(top_->slot_start) + " in phase " + std::to_string(phase));
+    if (phase != 0)
+      for (int p = 0; p < kCards; ++p)
+        if (top_->tx_valid[p]) fail("timing", "tx_valid of port " + std::to_string(p) + " in phase " + std::to_string(phase));
+  } else {
+    check_reset_outputs("in cycle " + std::to_string(cycle_ - epoch_ * kPhases) + " of the core reset");
+  }
   for (auto& card : cards_) card_rise(*card, phase);
 }
 
@@ -391,6 +550,9 @@ void Bench::card_rise(Card& card, int phase) {
   if (phase == 0) {
     card.ing_valid = top_->ing_valid[c];
     card.ing_word = top_->ing_word[c];
+    if (card.ing_valid && slot_ > card.withhold_end - kWithhold && slot_ <= card.withhold_end)
+      fail("lock", "card " + std::to_string(c) + " ingress word in slot " + std::to_string(slot_) +
+                       " of the withhold that ends in slot " + std::to_string(card.withhold_end));
   } else if (top_->ing_valid[c]) {
     fail("timing", "card " + std::to_string(c) + " ing_valid in phase " + std::to_string(phase));
   }
@@ -477,20 +639,27 @@ void Bench::card_fall(Card& card) {
                           static_cast<uint32_t>(d.rdata[4 * w + 3]) << 24;
 }
 
+// Cycle 0 is phase 0 of the scheduler's first slot 0. The scheduler's rst_n
+// is released kResetStages cycles before phase 0 of its slot 0.
 void Bench::clk_fall() {
   if (release_pending_) {
     release_pending_ = false;
-    core_in_reset_ = false;
-    top_->rst_n = 1;
-    cycle_ = -1;
+    running_ = true;
+    release_cycle_ = -kResetStages;
+    cycle_ = release_cycle_ - 1;
   }
-  if (core_in_reset_) {
+  if (!running_) {
     for (auto& card : cards_) card_fall(*card);
     return;
   }
 
   ++cycle_;
-  const int phase = static_cast<int>(cycle_ % kPhases);
+  cycle_fall_ = now_;
+  if (core_in_reset_ && cycle_ == release_cycle_) {
+    core_in_reset_ = false;
+    top_->rst_n = 1;
+  }
+  const int phase = static_cast<int>(((cycle_ % kPhases) + kPhases) % kPhases);
   if (phase == 0) {
     ++slot_;
     for (auto& card : cards_)
@@ -531,6 +700,7 @@ void Bench::slot_work() {
         card.grant_link.transfer({static_cast<bool>(top_->tx_valid[c]), top_->tx_word[c], 0}, slot);
     top_->grant_valid[c] = card.released && delivered.valid;
     top_->grant_word[c] = delivered.valid ? delivered.word : 0;
+    if (card.released) receive(card, slot, delivered);
 
     // A corrupted word gives no cells, and its grants return their credits
     // through the missed resolution instead of the egress.
@@ -545,6 +715,7 @@ void Bench::slot_work() {
         for (int e = 0; e < kEngines; ++e)
           if (fields.grant[e].valid) {
             ++card.missed_grants;
+            if (departure >= epoch_) ++scheduler_missed_[c];
             if (fields.grant[e].out_port < kCards) --departed_[fields.grant[e].out_port][fields.grant[e].tclass];
           }
       }
@@ -571,20 +742,25 @@ void Bench::slot_work() {
   egress_step(slot);
 }
 
-// grant words and crossbar configuration of the slot
+// Grant words and crossbar configuration of the slot. Their slot numbers
+// count from the scheduler's last restart.
 void Bench::scheduler_outputs(long slot) {
+  const bool up = scheduler_up();
+  const long own = slot - epoch_;
+  if (!up) check_reset_outputs("in slot " + std::to_string(slot) + " of the core reset");
   for (int p = 0; p < kCards; ++p) {
-    const bool valid = top_->tx_valid[p];
+    const bool valid = up && top_->tx_valid[p];
     const uint64_t word = top_->tx_word[p];
     tx_history_[p][slot % kHistory] = {slot, valid, word, false};
-    if (slot >= 1 && !valid) fail("grants", "slot " + std::to_string(slot) + " no grant word on port " + std::to_string(p));
+    if (up && own >= 1 && !valid)
+      fail("grants", "slot " + std::to_string(slot) + " no grant word on port " + std::to_string(p));
     if (!valid) continue;
     if (!tb::crc_ok(word)) {
       fail("grants", "slot " + std::to_string(slot) + " port " + std::to_string(p) + " grant word CRC wrong " + hex(word));
       continue;
     }
     const tb::GrantWord fields = tb::decode_grant(word);
-    if (fields.seq != (slot & 0xFF) || fields.reserved != 0 || (kEngines == 1 && fields.grant[1].valid))
+    if (fields.seq != (own & 0xFF) || fields.reserved != 0 || (kEngines == 1 && fields.grant[1].valid))
       fail("grants", "slot " + std::to_string(slot) + " port " + std::to_string(p) + " grant word " + hex(word) +
                          " with seq, reserved bits or grant B wrong");
     for (int e = 0; e < kEngines; ++e)
@@ -667,6 +843,11 @@ void Bench::switch_cells(long slot, const std::vector<SysCell>& arriving) {
       fail("cells", where + "cell of output " + std::to_string(header.out_port) + " class " +
                         std::to_string(header.tclass) + " without a grant in slot " + std::to_string(departure));
 
+    if (dropped_by_reset(departure, slot)) {
+      drop_cell(card, sent, grant, output_of[e][sent.input] >= 0, where);
+      continue;
+    }
+
     const int o = output_of[e][sent.input];
     if (o < 0) {
       fail("xbar", where + "cell of output " + std::to_string(header.out_port) + " on an unconfigured input");
@@ -682,6 +863,7 @@ void Bench::switch_cells(long slot, const std::vector<SysCell>& arriving) {
 
     const int voq = grant.valid ? grant.out_port * tb::kClasses + grant.tclass : header.voq();
     const bool data = checkers_[o][sent.input].cell(slot, e, voq, sent.bytes);
+    if (data && !spec_.resets.empty()) reassemble(card, header, sent.bytes, false, where);
     if (data) {
       ++card.data_cells;
       stats_.last_cell_slot = slot;
@@ -728,6 +910,118 @@ void Bench::switch_cells(long slot, const std::vector<SysCell>& arriving) {
       fail("xbar", at + "sub-slot " + std::to_string(e) + " configuration from input " + std::to_string(entry.in_port) +
                        " to output " + std::to_string(o) + " meets no cell");
     }
+}
+
+// =============================================================================
+// Card link and cells lost to a core reset
+// =============================================================================
+
+// Receipt checks and lock of the card, run on every word delivered to it.
+// Slots are those of the testbench, which keep the card's spacing.
+void Bench::receive(Card& card, long slot, const tb::LinkWord& word) {
+  card.receive_count = slot == card.offset ? 0 : (card.receive_count + 1) & 0xFF;
+  if (!card.enabled) return;
+  if (!word.valid) {
+    ++card.missing_words;
+    return;
+  }
+  if (slot <= card.withhold_end || !tb::crc_ok(word.word)) return;
+
+  const tb::GrantWord fields = tb::decode_grant(word.word);
+  if (fields.marker) {
+    card.locked = true;
+    card.receive_count = fields.seq;
+    card.error_run = 0;
+    return;
+  }
+  if (!card.locked) return;
+  if (fields.seq == card.receive_count) {
+    card.error_run = 0;
+    return;
+  }
+  ++card.seq_errors;
+  if (++card.error_run >= lock_loss_) {
+    ++card.lock_losses;
+    card.locked = false;
+    card.error_run = 0;
+    card.withhold_end = slot + kWithhold;
+  }
+}
+
+// A cell whose grant departed in or before the slot in which the core reset
+// fell, and that reaches the crossbar after that slot, finds no configuration.
+bool Bench::dropped_by_reset(long departure, long arrival) const {
+  for (const long fall : reset_slots_)
+    if (departure <= fall && arrival > fall) return true;
+  return false;
+}
+
+void Bench::drop_cell(Card& card, const SysCell& sent, const tb::Grant& grant, bool configured,
+                      const std::string& where) {
+  const itm_tb::Header header = itm_tb::parse_header(sent.bytes.data());
+  if (configured)
+    fail("xbar", where + "configuration survives the core reset for a cell of output " +
+                     std::to_string(header.out_port));
+  if (itm_tb::header_crc(sent.bytes.data()) != header.crc || header.source != card.port)
+    fail("cells", where + "dropped cell with a bad header CRC or source");
+
+  if (header.null_cell) {
+    ++card.null_cells;
+    ++stats_.dropped_null;
+  } else {
+    ++card.data_cells;
+    ++stats_.dropped_data;
+    reassemble(card, header, sent.bytes, true, where);
+  }
+
+  // its credit never returns through the egress
+  if (kEngines == 2 && grant.valid && grant.out_port < kCards) --departed_[grant.out_port][grant.tclass];
+}
+
+// Segments of every data cell of a VOQ, in cell order. A packet with a
+// segment in a dropped cell is lost.
+void Bench::reassemble(Card& card, const itm_tb::Header& header, const itm_tb::CellBytes& bytes, bool dropped,
+                       const std::string& where) {
+  if (header.voq() >= itm_tb::kVoqs) return;
+  Reassembly& state = card.reassembly[header.voq()];
+  if (header.seq != state.expect_seq)
+    fail("cells", where + "VOQ " + std::to_string(header.voq()) + " seq " + std::to_string(header.seq) +
+                      ", expected " + std::to_string(state.expect_seq) + (dropped ? " in a dropped cell" : ""));
+  state.expect_seq = (header.seq + 1) & 0xFFFF;
+
+  const int used = std::min(header.used, itm_tb::kPayloadBytes);
+  int offset = 0;
+  while (offset + itm_tb::kSegmentHeader <= used) {
+    const uint8_t* at = bytes.data() + itm_tb::kHeaderBytes + offset;
+    const uint32_t value = at[0] | at[1] << 8 | at[2] << 16 | static_cast<uint32_t>(at[3]) << 24;
+    const int length = value & 0xFF;
+    const bool first = (value >> 8) & 1;
+    const bool last = (value >> 9) & 1;
+    if (length < 1) break;
+    if (first) {
+      state.open = true;
+      state.lost = false;
+      state.length = (value >> 16) & 0x3FFF;
+    } else if (!state.open) {
+      fail("cells", where + "VOQ " + std::to_string(header.voq()) + " seq " + std::to_string(header.seq) +
+                        " continuation segment without a first segment");
+    }
+    state.lost |= dropped;
+    if (last && state.open) {
+      state.open = false;
+      if (state.lost) {
+        ++card.lost_packets[header.tclass];
+        card.lost_bytes[header.tclass] += static_cast<uint64_t>(state.length);
+      }
+    }
+    offset += itm_tb::kSegmentHeader + length;
+  }
+}
+
+long Bench::lost(const Card& card) const {
+  long packets = 0;
+  for (const long count : card.lost_packets) packets += count;
+  return packets;
 }
 
 // egress drain, egress reports and the CIOQ2 credit bound
@@ -786,7 +1080,8 @@ bool Bench::drained() {
   for (const auto& card : cards_)
     if (card->source.busy() || !card->dram.idle()) return false;
   for (const auto& card : cards_)
-    if (static_cast<long>(reg_read(card->port, kCounterBase + 4u * kAccepted)) != delivered(card->port)) return false;
+    if (static_cast<long>(reg_read(card->port, kCounterBase + 4u * kAccepted)) != delivered(card->port) + lost(*card))
+      return false;
   return true;
 }
 
@@ -809,17 +1104,20 @@ void Bench::check_card(Card& card) {
     missing.insert(missing.end(), lost.begin(), lost.end());
   }
   const long taken = card.source.packets_started();
+  const long admission_drops = static_cast<long>(missing.size()) - lost(card);
   const auto expect = [&](int counter, long value) {
     if (static_cast<long>(counters[counter]) != value)
       fail("counters", who + kCardCounterNames[counter] + " " + std::to_string(counters[counter]) + ", expected " +
                            std::to_string(value));
   };
-  expect(kDropAdmission, static_cast<long>(missing.size()));
-  expect(kAccepted, taken - static_cast<long>(missing.size()));
-  expect(kAccepted, delivered(c));
-  for (const int counter : {kDropMeta, kDropNotReady, kAbort, kNullReadErr, kGrantSeq, kGrantMissing, kLockLost,
-                            kDramWriteErr, kDramReadErr})
+  expect(kDropAdmission, admission_drops);
+  expect(kAccepted, taken - admission_drops);
+  expect(kAccepted, delivered(c) + lost(card));
+  for (const int counter : {kDropMeta, kDropNotReady, kAbort, kNullReadErr, kDramWriteErr, kDramReadErr})
     expect(counter, 0);
+  expect(kGrantSeq, card.seq_errors);
+  expect(kGrantMissing, card.missing_words);
+  expect(kLockLost, card.lock_losses);
   expect(kGrantCrc, card.corrupted_words);
   expect(kCellWritten, card.writes);
   expect(kCellClosed, card.writes);
@@ -836,6 +1134,8 @@ void Bench::check_card(Card& card) {
     expected[packet.tclass][3] += static_cast<uint32_t>(packet.length);
   }
   for (int t = 0; t < tb::kClasses; ++t) {
+    expected[t][2] -= static_cast<uint32_t>(card.lost_packets[t]);
+    expected[t][3] -= static_cast<uint32_t>(card.lost_bytes[t]);
     expected[t][0] = static_cast<uint32_t>(card.class_packets[t]) - expected[t][2];
     expected[t][1] = static_cast<uint32_t>(card.class_bytes[t]) - expected[t][3];
     const char* const names[4] = {"PKT_ACCEPTED", "BYTE_ACCEPTED", "PKT_DROPPED", "BYTE_DROPPED"};
@@ -847,7 +1147,9 @@ void Bench::check_card(Card& card) {
 
   if ((status & 0xF) != 0x5)
     fail("registers", who + "STATUS " + hex32(status) + " after the drain, ready and locked expected alone");
-  if (irq_status & 0x7) fail("registers", who + "IRQ_STATUS " + hex32(irq_status) + " after the drain");
+  const uint32_t irq_expected = card.lock_losses > 0 ? 0x4 : 0x0;
+  if ((irq_status & 0x7) != irq_expected)
+    fail("registers", who + "IRQ_STATUS " + hex32(irq_status) + " after the drain, expected " + hex32(irq_expected));
 }
 
 void Bench::check_scheduler() {
@@ -866,7 +1168,7 @@ void Bench::check_scheduler() {
     for (int k = 0; k < kSchedulerCounters; ++k) {
       const uint32_t count = reg_read(kScheduler, LPS_PORT_REG(p, LPS_CNT_CRC + 4u * k));
       // the reference model counts each grant of a position resolved as missed
-      const long expected = LPS_CNT_CRC + 4u * k == LPS_CNT_MISSED ? cards_[p]->missed_grants : 0;
+      const long expected = LPS_CNT_CRC + 4u * k == LPS_CNT_MISSED ? scheduler_missed_[p] : 0;
       if (static_cast<long>(count) != expected)
         fail("scheduler", who + kSchedulerCounterNames[k] + " " + std::to_string(count) + ", expected " +
                               std::to_string(expected));
@@ -897,8 +1199,11 @@ void Bench::finish() {
     delivered_total += delivered(card->port);
     cells += card->data_cells;
   }
+  long lost_total = 0;
   for (int o = 0; o < kCards; ++o)
     for (int c = 0; c < kCards; ++c) dropped += static_cast<long>(checkers_[o][c].undelivered().size());
+  for (const auto& card : cards_) lost_total += lost(*card);
+  dropped -= lost_total;
   admitted = taken - dropped;
   const double line_bytes = 12.5e9 / 480e6 * kPhases;  // bytes per slot at 100 Gb/s
   const double offered = static_cast<double>(bytes) / (line_bytes * spec_.slots * kCards);
@@ -906,6 +1211,21 @@ void Bench::finish() {
   figure("packets taken", std::to_string(taken) + " (" + std::to_string(bytes) + " bytes, load " + fixed(offered) + ")");
   figure("packets admitted and delivered", std::to_string(admitted) + " and " + std::to_string(delivered_total));
   figure("admission drops", std::to_string(dropped));
+  if (!reset_slots_.empty()) {
+    long missing_words = 0;
+    long seq_errors = 0;
+    long losses = 0;
+    for (const auto& card : cards_) {
+      missing_words += card->missing_words;
+      seq_errors += card->seq_errors;
+      losses += card->lock_losses;
+    }
+    figure("dropped at the crossbar", std::to_string(stats_.dropped_data) + " cells and " +
+                                           std::to_string(stats_.dropped_null) + " null cells, " +
+                                           std::to_string(lost_total) + " packets lost");
+    figure("card grant words", std::to_string(missing_words) + " missing, " + std::to_string(seq_errors) +
+                                   " sequence errors, " + std::to_string(losses) + " losses of lock");
+  }
   figure("cells and null cells", std::to_string(cells) + " and " + std::to_string(stats_.null_cells));
   figure("grants", std::to_string(stats_.grants));
   if (spec_.grant_corrupt > 0.0) {
@@ -942,6 +1262,7 @@ void Bench::finish() {
     if (target.name == "nulls") value = static_cast<double>(stats_.null_cells);
     if (target.name == "missed")
       for (const auto& card : cards_) value += static_cast<double>(card->missed_grants);
+    if (target.name == "dropped") value = static_cast<double>(stats_.dropped_data);
     const bool pass = value >= target.value;
     std::printf("  target %-10s %-12s >= %-10s %s\n", target.name.c_str(), fixed(value).c_str(),
                 fixed(target.value).c_str(), pass ? "pass" : "FAIL");
@@ -960,14 +1281,31 @@ bool Bench::run() {
 
   reset_all();
   configure();
-  links_up_ = !stop_ && bring_up();
+  links_up_ = !stop_ && bring_up(true);
 
   // traffic, then the drain
   traffic_start_ = slot_ + 1;
   traffic_end_ = traffic_start_ + spec_.slots;
   generating_ = links_up_;
   for (auto& card : cards_) card->grant_link.faults().corrupt = spec_.grant_corrupt;
-  while (generating_ && !stop_ && slot_ < traffic_end_) run_slots(64);
+  size_t next_reset = 0;
+  while (generating_ && !stop_ && slot_ < traffic_end_) {
+    if (next_reset == spec_.resets.size()) {
+      run_slots(64);
+      continue;
+    }
+    const ResetSpec& reset = spec_.resets[next_reset];
+    const long at = traffic_start_ + reset.slot;
+    if (slot_ < at) {
+      run_slots(std::min(64L, at - slot_));
+      continue;
+    }
+    core_reset(reset);
+    ++next_reset;
+  }
+  if (generating_ && next_reset < spec_.resets.size())
+    fail("reset", "core reset of traffic slot " + std::to_string(spec_.resets[next_reset].slot) +
+                      " not reached before the end of traffic");
   for (auto& card : cards_) card->grant_link.faults() = tb::LinkFaults{};
 
   bool empty = false;

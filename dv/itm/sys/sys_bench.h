@@ -43,6 +43,15 @@ class Bench {
   static constexpr int kPhases = 8;
   static constexpr int kHistory = 128;          // grant words kept per port
   static constexpr int kScheduler = kCards;     // APB device of the scheduler
+  static constexpr int kResetStages = 2;        // clk edges from rst_n to the core reset
+
+  // cells of one VOQ in departure order, those dropped at the crossbar included
+  struct Reassembly {
+    int expect_seq = 0;
+    bool open = false;
+    bool lost = false;
+    int length = 0;
+  };
 
   struct Card {
     Card(const SysSpec& spec, int port, int grant, int ingress, int offset, uint64_t seed);
@@ -77,6 +86,20 @@ class Bench {
     long null_cells = 0;
     std::array<long, tb::kClasses> class_packets{};
     std::array<uint64_t, tb::kClasses> class_bytes{};
+
+    // receipt checks and lock, from the grant words delivered
+    int receive_count = 0;
+    bool locked = false;
+    int error_run = 0;
+    long withhold_end = -1;       // last slot of a withhold
+    long missing_words = 0;
+    long seq_errors = 0;
+    long lock_losses = 0;
+
+    // packets lost with cells dropped at the crossbar by a core reset
+    std::array<long, tb::kClasses> lost_packets{};
+    std::array<uint64_t, tb::kClasses> lost_bytes{};
+    std::array<Reassembly, itm_tb::kVoqs> reassembly{};
   };
 
   struct TxRecord {
@@ -98,7 +121,14 @@ class Bench {
   uint32_t reg_read(int device, uint32_t address);
   void reg_write(int device, uint32_t address, uint32_t data);
   void configure();
-  bool bring_up();
+  void configure_scheduler();
+  bool bring_up(bool first);
+  bool scheduler_up() const;
+  void check_reset_outputs(const std::string& when);
+  uint64_t fall_time(long cycle) const;
+  long restart_slot(long earliest, int& edges_between) const;
+  tb::ApbResult probe(uint32_t address);
+  void core_reset(const ResetSpec& reset);
 
   // ---------------------------------------------------------------------------
   // Cycle and slot work
@@ -113,6 +143,11 @@ class Bench {
   void egress_step(long slot);
   int card_rtt(const Card& card) const;
   const TxRecord* answered(int port, long slot) const;
+  void receive(Card& card, long slot, const tb::LinkWord& word);
+  bool dropped_by_reset(long departure, long arrival) const;
+  void drop_cell(Card& card, const SysCell& sent, const tb::Grant& grant, bool configured, const std::string& where);
+  void reassemble(Card& card, const itm_tb::Header& header, const itm_tb::CellBytes& bytes, bool dropped,
+                  const std::string& where);
 
   // ---------------------------------------------------------------------------
   // End of the run
@@ -122,6 +157,7 @@ class Bench {
   void check_card(Card& card);
   void check_scheduler();
   long delivered(int input) const;
+  long lost(const Card& card) const;
 
   void fail(const std::string& check, const std::string& text);
   void figure(const std::string& label, const std::string& value);
@@ -137,12 +173,24 @@ class Bench {
   uint64_t next_pclk_ = 0;
   bool clk_ = false;
   bool pclk_ = false;
-  bool core_in_reset_ = true;
+  bool core_in_reset_ = true;     // scheduler rst_n low
   bool release_pending_ = false;
   bool apb_in_reset_ = true;
   bool apb_release_pending_ = false;
-  long cycle_ = -1;               // scheduler cycle, 0 is phase 0 of slot 0
+  bool running_ = false;          // cycles counted from the first release
+  long cycle_ = -1;               // 0 is phase 0 of the scheduler's first slot 0
   long slot_ = -1;
+  uint64_t cycle_fall_ = 0;       // ps of the falling edge within cycle_
+  long release_cycle_ = 0;        // cycle in which the scheduler's rst_n is released
+  long epoch_ = 0;                // slot that is the scheduler's slot 0
+  long pclk_rises_ = 0;
+
+  // scheduler core resets during traffic
+  bool reset_fall_pending_ = false;
+  long reset_fall_rises_ = 0;
+  std::vector<long> reset_slots_; // slots in which rst_n fell
+  std::array<long, kCards> scheduler_missed_{};  // grants of corrupted words since the last restart
+  int lock_loss_ = 4;
 
   // registers
   tb::ApbMaster apb_;
@@ -176,6 +224,8 @@ class Bench {
     long grants = 0;
     long last_cell_slot = 0;
     long drain_slots = 0;
+    long dropped_data = 0;
+    long dropped_null = 0;
     std::array<int, kCards> egress_peak{};
     std::array<int, kCards> class_peak{};
   } stats_;

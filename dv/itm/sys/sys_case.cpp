@@ -18,7 +18,7 @@ const std::map<std::string, uint32_t> kCardRegisters = {
     {"LOCK_LOSS", 0x028},     {"ADM_CLASS0", 0x050}, {"ADM_CLASS1", 0x054},
     {"ADM_CLASS2", 0x058},    {"ADM_CLASS3", 0x05C}};
 
-const std::set<std::string> kTargets = {"packets", "drops", "cellrate", "nulls", "missed"};
+const std::set<std::string> kTargets = {"packets", "drops", "cellrate", "nulls", "missed", "dropped"};
 
 }  // namespace
 
@@ -76,6 +76,13 @@ SysSpec load_sys_case(const std::string& path) {
       spec.apb_shared = mode == "shared";
     } else if (key == "corrupt") {
       spec.grant_corrupt = line.probability();
+    } else if (key == "reset") {
+      ResetSpec reset;
+      reset.slot = line.integer();
+      reset.length = line.integer();
+      if (reset.slot < 0 || reset.length < 1) line.fail("reset slot below 0 or length below 1");
+      if (!spec.resets.empty() && reset.slot <= spec.resets.back().slot) line.fail("resets out of order");
+      spec.resets.push_back(reset);
     } else if (key == "load") {
       card.load = line.real();
       if (card.load < 0.0 || card.load > 1.0) line.fail("load outside 0 to 1");
@@ -125,6 +132,10 @@ SysSpec load_sys_case(const std::string& path) {
   if (spec.build.empty()) throw std::runtime_error(path + ": no build");
   if (spec.build != LPS_SYS_BUILD_NAME)
     throw std::runtime_error(path + ": case of build " + spec.build + ", testbench of " + LPS_SYS_BUILD_NAME);
+
+  for (const ResetSpec& reset : spec.resets)
+    if (reset.slot >= spec.slots)
+      throw std::runtime_error(path + ": reset in slot " + std::to_string(reset.slot) + ", after the traffic");
 
   // card RTT plus one slot of margin within R
   const int room = spec.rtt - 1 - spec.grant_delay;

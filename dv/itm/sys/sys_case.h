@@ -30,6 +30,12 @@ struct PauseSpec {
   double length = 1.0;
 };
 
+// Scheduler core reset asserted in a traffic slot and held for at least a length
+struct ResetSpec {
+  long slot = 0;
+  long length = 1;
+};
+
 struct SysTarget {
   std::string name;
   double value = 0.0;
@@ -51,6 +57,7 @@ struct SysSpec {
   int credit_capacity = 128;      // CREDIT_CFG, written before bring-up when not 128
   bool apb_shared = false;        // PENABLE shown to every APB device
   double grant_corrupt = 0.0;     // grant words with one bit flipped during traffic
+  std::vector<ResetSpec> resets;  // scheduler core resets during traffic, in order
 
   long slots = 3000;              // traffic slots
   long drain = 4000;              // slots allowed to drain

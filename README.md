@@ -18,9 +18,11 @@ and drives the crossbar configuration. The specification is
 
 This is release 1.0. The BUILD_ID register and `sw/lps_regs.h` give version
 1.0. The main branch adds repairs to it: a CIOQ2 ring read at *r* = 0 that was
-served half a slot late, and the reset crossings of the register block,
-which change the APB timing around resets and between back-to-back accesses
-(specification, sections 12.1 to 12.3). BUILD_ID reads 1.0.
+served half a slot late, the reset crossings of the register block, which
+change the APB timing around resets and between back-to-back accesses
+(specification, sections 12.1 to 12.3), and a registered distribution of the
+core reset, which starts slot 0 two `clk` cycles after the release of `rst_n`
+(sections 2.2 and 3.1). BUILD_ID reads 1.0.
 
 ## Block diagram
 
@@ -71,6 +73,7 @@ The features of the block, and what of each is built, are listed below.
 | Grant word encoding with CRC-16 and history ring writes | Built |
 | IQ64 XOFF | Built |
 | CIOQ2 second engine, credits gathered per slot, audits at bring-up, after ambiguous resolutions and from the bank sweep of an input that goes down | Built |
+| Registered distribution of the core reset, one copy per unit instance, every unit leaving reset at the same `clk` edge | Built |
 | APB4 register file with handshake crossing, each reset reaching the other reset domain only through synchronizers, range check of CTRL.R, byte-lane writes, port registers read in phase 4 of a slot, BUILD_ID with version fields | Built |
 
 A core reset clears the crossbar delay line, so the cells of grants that
@@ -364,10 +367,13 @@ register behaviour of the specification. The cases are described in
 `dv/itm/tb/README.rst`.
 
 The system cases (`make test-itm-sys`) run the scheduler RTL of iq8 and
-cioq8 with one card RTL per port. In the 12 cases every admitted packet of
-every card was delivered once, in order and intact, every cell met the
-crossbar configuration of its slot, every drop was an admission drop counted
-by its card, and in cioq8 every credit came back. Uniform traffic with mixed
+cioq8 with one card RTL per port. In the 12 cases without a core reset every
+admitted packet of every card was delivered once, in order and intact, every
+cell met the crossbar configuration of its slot, every drop was an admission
+drop counted by its card, and in cioq8 every credit came back. In
+`sys_core_reset_cioq8`, which resets the scheduler twice in mid-traffic,
+exactly the cells of grants that departed before each reset found no
+configuration and every other cell crossed. Uniform traffic with mixed
 sizes gave 0.817 cells per slot and output on cioq8 (`sys_uniform90_mix_cioq8`).
 The ITM coverage of `make coverage` (`coverage-itm`) reached 99.5% of the
 lines (1,508 of 1,516) and 100% of the branches (532) of the ITM RTL, with
@@ -381,7 +387,7 @@ The verification items of the card are listed in the following table.
 |---|---|---|
 | Reference model of the card, written from the specification only, predicting every ingress word, cell, drop, close and APB read, with register writes during traffic | `dv/itm/model` | Runs in every ITM case, self-test in `test-itm-model` |
 | Top-level testbench with a paced packet source, an AXI4 DRAM model with latency tails and errors, the scheduler's slot-level model on the grant side, link faults in both directions and an egress checker | `dv/itm/tb`, `dv/tests/cases/itm_*` | In `make test`. 57 cases on itm_iq8, 59 on itm_cioq8 and 2 on each shipped build |
-| System testbench: the scheduler RTL in its iq8 and cioq8 configurations with one card RTL per port, a crossbar and an egress checker per output | `dv/itm/sys`, `dv/tests/cases/sys_*` | In `make test`. 6 cases on each build |
+| System testbench: the scheduler RTL in its iq8 and cioq8 configurations with one card RTL per port, a crossbar and an egress checker per output | `dv/itm/sys`, `dv/tests/cases/sys_*` | In `make test`. 6 cases on iq8 and 7 on cioq8, one of them with core resets of the scheduler in mid-traffic |
 | Packer and queue manager testbenches with their own implementations | `dv/itm/unit` | In `make test` |
 | Page ownership proof, departure order proof for one grant per word, bounded cell order runs | `dv/formal/itm` | In `make formal` |
 | Line, branch and cover-point coverage of the ITM RTL from the cases of both 8-output builds | `dv/coverage` | In `make coverage` |
