@@ -90,7 +90,9 @@ their own clock by the system. ``rst_n`` resets only the first stage of a
 registered distribution (``lps_reset``). That stage is one flop, and it clears
 a second stage of one flop for each unit instance and one for the register
 block and ``slot_start``. Each flop of the second stage resets the flops of
-its unit. The outputs of the second stage are called the core reset below. A flop of either stage is
+its unit. The outputs of the second stage are called the core reset below.
+A unit without flops, such as ``lps_credit`` in IQ builds, leaves its copy
+without a load, and synthesis removes it. A flop of either stage is
 cleared asynchronously by the stage before it and loads 1 at every ``clk``
 edge. The core reset therefore falls when ``rst_n`` falls, after the clear to
 output delays of the two stages and without a ``clk`` edge, and rises at the

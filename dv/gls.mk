@@ -27,9 +27,9 @@ gls_flow = cd $(GLS_SYN_DIR) && env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/
            SYN_TOP=lps_gls_top SYN_NAME=iq8 SYN_SDC=$(abspath syn/lps_asap7.sdc) \
            SYN_SOURCES="$(abspath $(GLS_RTL))"
 
-.PHONY: gls gls-synth gls-macros gls-xcheck gls-test gls-cases
+.PHONY: gls gls-synth gls-reset gls-macros gls-xcheck gls-test gls-cases
 
-gls: gls-macros gls-xcheck gls-test gls-cases
+gls: gls-macros gls-reset gls-xcheck gls-test gls-cases
 
 # -----------------------------------------------------------------------------
 # Netlist
@@ -48,6 +48,9 @@ $(GLS_NETLIST): $(GLS_RTL) dv/gls/asap7.cfg syn/asap7.cfg syn/lps_asap7.sdc
 	@grep -E '^ +[0-9]+ +[0-9.E+-]+ +cells$$' $(GLS_STAT) | tail -1
 	@grep -oE '^ *fake[a-z0-9]+_[0-9x]+ ' $@ | sort | uniq -c
 	@grep -h 'Elapsed time' $(GLS_SYN_DIR)/logs/asap7/iq8/base/*.log
+
+gls-reset: $(GLS_NETLIST)
+	python3 dv/gls/check_reset_tree.py $<
 
 # Verilator does not read the UDP tables of the cell library, so its cell
 # models are written by Yosys from the liberty functions of the same libraries.

@@ -19,6 +19,7 @@ module lps_gls_xcheck_tb;
   localparam time PCLK_HALF = 5000;
 
   localparam int unsigned RESET_CYCLES = 8;
+  localparam int unsigned RELEASE_CYCLES = 2;
   localparam int unsigned PRESET_CYCLES = 4;
 
   // 150 slots, so that every row of the 128-row crossbar line is read once
@@ -110,16 +111,7 @@ module lps_gls_xcheck_tb;
     pprot    = '0;
   end
 
-  logic core_released;
   logic apb_released;
-
-  initial begin
-    rst_n         = 1'b0;
-    core_released = 1'b0;
-    repeat (RESET_CYCLES) @(negedge clk);
-    rst_n = 1'b1;
-    core_released = 1'b1;
-  end
 
   initial begin
     presetn      = 1'b0;
@@ -134,29 +126,79 @@ module lps_gls_xcheck_tb;
   // ===========================================================================
 
   // Outputs are sampled on the falling edge, half a cycle after the rising
-  // edge that set them. Sampling starts at the first falling edge after the
-  // release, so the release cycle itself is checked.
+  // edge that set them. rst_n is released on the falling edge of cycle c, so
+  // cycle c + 2 is phase 0 of slot 0, and the core reset is low in every
+  // cycle sampled before it.
 
+  int unsigned reset_checked = 0;
   int unsigned core_checked = 0;
   int unsigned apb_checked = 0;
   int unsigned errors = 0;
   int unsigned slot_starts = 0;
 
-  task automatic report(input string name, input logic [PORTS-1:0] value, input int unsigned cycle);
+  task automatic report(input string name, input logic [PORTS-1:0] value, input int cycle);
     errors++;
     if (errors <= REPORT_LIMIT) begin
-      $display("xcheck: %s unknown at cycle %0d after release (%b), time %0t ps", name, cycle,
-               value, $time);
+      $display("xcheck: %s unknown in cycle %0d from the release (%b), time %0t ps", name,
+               cycle, value, $time);
     end
   endtask
 
-  always @(negedge clk) begin
-    if (core_released && core_checked < CHECK_CYCLES) begin
+  task automatic report_value(input string name, input logic [PORTS-1:0] value,
+                              input logic [PORTS-1:0] expected, input int cycle);
+    errors++;
+    if (errors <= REPORT_LIMIT) begin
+      $display("xcheck: %s is %b in cycle %0d from the release, %b expected, time %0t ps",
+               name, value, cycle, expected, $time);
+    end
+  endtask
+
+  // outputs of cycle c + cycle
+  task automatic check_core(input int cycle);
+    int               slot_cycle;
+    logic             phase0;
+    logic [PORTS-1:0] tx_expected;
+
+    slot_cycle  = cycle - int'(RELEASE_CYCLES);
+    phase0      = slot_cycle >= 0 && slot_cycle % int'(SLOT_CYCLES) == 0;
+    tx_expected = phase0 && slot_cycle >= int'(SLOT_CYCLES) ? '1 : '0;
+
+    if ($isunknown(tx_valid)) begin
+      report("tx_valid", tx_valid, cycle);
+    end else if (tx_valid !== tx_expected) begin
+      report_value("tx_valid", tx_valid, tx_expected, cycle);
+    end
+
+    if ($isunknown(slot_start)) begin
+      report("slot_start", PORTS'(slot_start), cycle);
+    end else if (slot_start !== phase0) begin
+      report_value("slot_start", PORTS'(slot_start), PORTS'(phase0), cycle);
+    end
+
+    if ($isunknown(xbar_valid)) begin
+      report("xbar_cfg valid", xbar_valid, cycle);
+    end else if (slot_cycle < 0 && xbar_valid !== '0) begin
+      report_value("xbar_cfg valid", xbar_valid, '0, cycle);
+    end
+
+    if (cycle > 0 && slot_start === 1'b1) slot_starts++;
+  endtask
+
+  // The sample of the release cycle is taken before rst_n rises in the same
+  // time step, so reset and checks run in one process.
+  initial begin
+    rst_n = 1'b0;
+    for (int cycle = 1 - int'(RESET_CYCLES); cycle <= 0; cycle++) begin
+      @(negedge clk);
+      check_core(cycle);
+      reset_checked++;
+    end
+
+    rst_n = 1'b1;
+    while (core_checked < CHECK_CYCLES) begin
+      @(negedge clk);
       core_checked++;
-      if ($isunknown(tx_valid)) report("tx_valid", tx_valid, core_checked);
-      if ($isunknown(slot_start)) report("slot_start", PORTS'(slot_start), core_checked);
-      if ($isunknown(xbar_valid)) report("xbar_cfg valid", xbar_valid, core_checked);
-      if (slot_start === 1'b1) slot_starts++;
+      check_core(int'(core_checked));
     end
   end
 
@@ -173,8 +215,7 @@ module lps_gls_xcheck_tb;
   // Verdict
   // ===========================================================================
 
-  // A netlist whose slot timer does not run would pass the checks above with
-  // constant outputs, so slot_start must also pulse once per slot.
+  // one slot_start per slot after the release
 
   initial begin
     wait (core_checked == CHECK_CYCLES && apb_checked == PCHECK_CYCLES);
@@ -184,7 +225,8 @@ module lps_gls_xcheck_tb;
                CHECK_CYCLES, CHECK_CYCLES / SLOT_CYCLES);
     end
     if (errors == 0) begin
-      $display("xcheck: PASS, %0d clk and %0d pclk cycles checked", core_checked, apb_checked);
+      $display("xcheck: PASS, %0d clk cycles in reset, %0d clk and %0d pclk cycles checked",
+               reset_checked, core_checked, apb_checked);
     end else begin
       $display("xcheck: FAIL, %0d errors in %0d clk and %0d pclk cycles", errors, core_checked,
                apb_checked);

@@ -239,10 +239,11 @@ The implementation figures below were measured on the shipped builds at
 | Units laid out at the WC and BC corners, every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, minimum port delay 32 ps, `pclk` at 500 MHz | `make pnr-NAME` | 11 runs on the RTL of commit 7646be7: `link_rx` and `voq_bank` (its fakeregfile_128x64 placed and routed) at full size, `align_iq8` (two fakeregfile_64x64 and one fakeram7_128x64), `grant_tx_cioq8`, `credit_iq8`, `req_iq8`, `req_cioq8`, `match_iq8`, `match_cioq8`, `csr_iq8` and `voq_image_iq8` (56,314 cells, twelve fakeregfile_128x64, 19.0 GB peak) at 8 ports. Smallest setup slack 46 ps (`req_cioq8`, WC), smallest hold slack 5 ps (`align_iq8`, BC), smallest `rst_n` recovery 770 ps (`csr_iq8`, WC) |
 | CIOQ2 lps_credit alone, worst setup slack with 625 ps of input delay | `make synth-credit_cioq2` | 453 ps, 337,644 cells |
 | Full grant and accept iteration of 64 x 64 ports | `make synth-slice`, slow corner, before placement | 1,327 ps against 2,083 ps, grant half 794 ps |
-| iq8 netlist with its RAMs as 15 ASAP7 fake macros, current RTL | `make gls-synth` | 87,507 cells |
-| Control outputs of the iq8 netlist after reset from X, Icarus, with the fake-macro models | `make gls-xcheck` | every one known in 1,200 `clk` and 240 `pclk` cycles |
-| iq8 cases on the netlist in Verilator, compared slot by slot with the reference model | `make gls-cases` | 58 of 58 pass |
-| Whole `make gls` from an empty build folder | `make gls` | 3 min 43 s wall on an idle machine, 2.2 GB peak |
+| iq8 netlist with its RAMs as 15 ASAP7 fake macros, current RTL | `make gls-synth` | 86,800 cells |
+| Reset distribution of the iq8 netlist: `rst_n` loads only the root, the root only the copies, each unit behind one copy | `make gls-reset` | 1 root and 14 copies (the flopless IQ credit unit loses its copy) |
+| Control outputs of the iq8 netlist after reset from X, Icarus, with the fake-macro models | `make gls-xcheck` | every one known, and `slot_start`, `tx_valid` and the `xbar_cfg` valid bits as the specification gives them in reset and in 1,200 `clk` and 240 `pclk` cycles after the release |
+| iq8 cases on the netlist in Verilator, compared slot by slot with the reference model | `make gls-cases` | 59 of 59 pass |
+| Whole `make gls` from an empty build folder | `make gls` | 12 min 12 s wall at a machine load of 7 to 10, 2.2 GB peak |
 
 ## Verification
 
