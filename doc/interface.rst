@@ -98,7 +98,9 @@ edge. The core reset therefore falls when ``rst_n`` falls, after the clear to
 output delays of the two stages and without a ``clk`` edge, and rises at the
 second ``clk`` edge after ``rst_n`` is released. Every unit leaves reset at
 that edge. ``rst_n`` may be low for any time that meets the minimum pulse
-width of the first stage's flop.
+width of the first stage's flop, and ``presetn`` for any time that meets the
+minimum pulse width of the flops it clears. Neither pulse needs to span an
+edge of its clock.
 
 Inside ``lps_csr`` each reset reaches the flops with a reset of the other
 reset domain only through ``lps_sync``. The held

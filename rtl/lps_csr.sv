@@ -339,67 +339,87 @@ module lps_csr
   assign apb_pending  = psel && !(penable && pready);
   assign apb_waiting  = apb_access && !pready;
 
+  // The simulator tests disable iff at the clock only, so a reset pulse
+  // between two pclk edges would not end the attempts that span it. Each
+  // flop below holds the pulse until the next pclk edge has sampled it.
+  logic core_reset_seen;
+  logic apb_reset_seen;
+  logic core_off;
+  logic apb_off;
+
+  always_ff @(posedge pclk or negedge rst_n) begin
+    if (!rst_n) core_reset_seen <= 1'b1;
+    else core_reset_seen <= 1'b0;
+  end
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) apb_reset_seen <= 1'b1;
+    else apb_reset_seen <= 1'b0;
+  end
+
+  assign core_off = !rst_n || core_reset_seen;
+  assign apb_off  = !presetn || apb_reset_seen;
+
   default clocking @(posedge pclk);
   endclocking
 
   // APB4 master
   a_apb_setup_one_cycle :
-  assert property (disable iff (!presetn) apb_setup |=> apb_access);
+  assert property (disable iff (apb_off) apb_setup |=> apb_access);
 
   a_apb_access_after_setup :
-  assert property (disable iff (!presetn) apb_access |-> $past(apb_setup || apb_waiting));
+  assert property (disable iff (apb_off) apb_access |-> $past(apb_setup || apb_waiting));
 
   a_apb_stable :
-  assert property (disable iff (!presetn) apb_pending |=> $stable(apb_operands));
+  assert property (disable iff (apb_off) apb_pending |=> $stable(apb_operands));
 
   // APB4 slave
   a_apb_ready_in_access :
-  assert property (disable iff (!presetn) pready |-> apb_access);
+  assert property (disable iff (apb_off) pready |-> apb_access);
 
   a_apb_ready_single :
-  assert property (disable iff (!presetn) pready |=> !pready);
+  assert property (disable iff (apb_off) pready |=> !pready);
 
   a_apb_error_with_ready :
-  assert property (disable iff (!presetn) pslverr |-> pready);
+  assert property (disable iff (apb_off) pslverr |-> pready);
 
   a_apb_no_ready_in_reset :
   assert property (!presetn |-> !pready && !pslverr);
 
   a_apb_error_in_core_reset :
-  assert property (disable iff (!presetn) (pready && !$past(core_up)) |-> pslverr);
+  assert property (disable iff (apb_off) (pready && !$past(core_up)) |-> pslverr);
 
   // APB side of the crossing
   a_waiting_error_in_core_reset :
-  assert property (disable iff (!presetn)
-    (apb_state == APB_WAIT && !core_up) |=> pready && pslverr);
+  assert property (disable iff (apb_off) (apb_state == APB_WAIT && !core_up) |=> pready && pslverr);
 
   a_start_after_settle :
-  assert property (disable iff (!presetn) start |-> apb_settle == SETTLE_W'(SETTLE_CYCLES - 1));
+  assert property (disable iff (apb_off) start |-> apb_settle == SETTLE_W'(SETTLE_CYCLES - 1));
 
   a_access_held_in_wait :
-  assert property (disable iff (!presetn) apb_request |=> $stable(access));
+  assert property (disable iff (apb_off) apb_request |=> $stable(access));
 
   a_apb_state_one_hot :
-  assert property (disable iff (!presetn) $onehot0(apb_state));
+  assert property (disable iff (apb_off) $onehot0(apb_state));
 
   // request side of the core handshake
   a_request_until_ack :
-  assert property (disable iff (!rst_n) (request && !ack_seen) |=> request);
+  assert property (disable iff (core_off) (request && !ack_seen) |=> request);
 
   a_request_after_release :
-  assert property (disable iff (!rst_n) $rose(request) |-> !$past(ack_seen));
+  assert property (disable iff (core_off) $rose(request) |-> !$past(ack_seen));
 
   a_request_released_on_ack :
-  assert property (disable iff (!rst_n) $fell(request) |-> $past(ack_seen));
+  assert property (disable iff (core_off) $fell(request) |-> $past(ack_seen));
 
   a_request_after_low :
-  assert property (disable iff (!rst_n) $rose(request) |-> $past(low_seen && !request_quiet));
+  assert property (disable iff (core_off) $rose(request) |-> $past(low_seen && !request_quiet));
 
   a_armed_at_rest :
-  assert property (disable iff (!rst_n) armed |-> !request && !ack_seen && reset_known);
+  assert property (disable iff (core_off) armed |-> !request && !ack_seen && reset_known);
 
   a_operands_stable :
-  assert property (disable iff (!rst_n) request |=> $stable(access));
+  assert property (disable iff (core_off) request |=> $stable(access));
 `endif
 
 endmodule

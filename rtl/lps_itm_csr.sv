@@ -325,10 +325,31 @@ module lps_itm_csr
   assign apb_pending  = psel && !(penable && pready);
   assign apb_waiting  = apb_access && !pready;
 
+  // The simulator tests disable iff at the clock only, so a reset pulse
+  // between two pclk edges would not end the attempts that span it. Each
+  // flop below holds the pulse until the next pclk edge has sampled it.
+  logic core_reset_seen;
+  logic apb_reset_seen;
+  logic core_off;
+  logic apb_off;
+
+  always_ff @(posedge pclk or negedge rst_n) begin
+    if (!rst_n) core_reset_seen <= 1'b1;
+    else core_reset_seen <= 1'b0;
+  end
+
+  always_ff @(posedge pclk or negedge presetn) begin
+    if (!presetn) apb_reset_seen <= 1'b1;
+    else apb_reset_seen <= 1'b0;
+  end
+
+  assign core_off = !rst_n || core_reset_seen;
+  assign apb_off  = !presetn || apb_reset_seen;
+
   default clocking @(posedge pclk);
   endclocking
 
-  default disable iff (!presetn);
+  default disable iff (apb_off);
 
   // APB4 master
   a_apb_setup_one_cycle :
@@ -371,22 +392,22 @@ module lps_itm_csr
 
   // request side of the core handshake
   a_request_until_ack :
-  assert property (disable iff (!rst_n) (request && !ack_seen) |=> request);
+  assert property (disable iff (core_off) (request && !ack_seen) |=> request);
 
   a_request_after_release :
-  assert property (disable iff (!rst_n) $rose(request) |-> !$past(ack_seen));
+  assert property (disable iff (core_off) $rose(request) |-> !$past(ack_seen));
 
   a_request_released_on_ack :
-  assert property (disable iff (!rst_n) $fell(request) |-> $past(ack_seen));
+  assert property (disable iff (core_off) $fell(request) |-> $past(ack_seen));
 
   a_request_after_low :
-  assert property (disable iff (!rst_n) $rose(request) |-> $past(low_seen && !request_quiet));
+  assert property (disable iff (core_off) $rose(request) |-> $past(low_seen && !request_quiet));
 
   a_armed_at_rest :
-  assert property (disable iff (!rst_n) armed |-> !request && !ack_seen && reset_known);
+  assert property (disable iff (core_off) armed |-> !request && !ack_seen && reset_known);
 
   a_operands_stable :
-  assert property (disable iff (!rst_n) request |=> $stable(access));
+  assert property (disable iff (core_off) request |=> $stable(access));
 `endif
 
 endmodule

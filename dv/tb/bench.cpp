@@ -195,11 +195,16 @@ Bench::Bench(const CaseSpec& spec, VerilatedContext& context)
     }
   }
 
-  // A pulse starts on a falling clk edge and must end before the next rise.
-  for (const ResetSpec& reset : spec.resets)
-    if (reset.pulse >= static_cast<long>(kClkHalf))
+  // A pulse of rst_n starts on a falling clk edge and must end before the
+  // next rise. A pulse of presetn ends on a falling pclk edge.
+  for (const ResetSpec& reset : spec.resets) {
+    const bool apb = reset.domain == ResetSpec::kApb;
+    const long longest = static_cast<long>(apb ? 2 * kPclkHalf : kClkHalf);
+    if (reset.pulse >= longest)
       throw std::runtime_error("reset pulse of " + std::to_string(reset.pulse) + " ps is not shorter than the " +
-                               std::to_string(kClkHalf) + " ps from a falling clk edge to the next rise");
+                               std::to_string(longest) +
+                               (apb ? " ps of a pclk cycle" : " ps from a falling clk edge to the next rise"));
+  }
 
   // quanta written after every core reset
   quantum_.assign(kPorts, {1, 1, 1, 1});
@@ -275,11 +280,11 @@ Bench::~Bench() { top_->final(); }
 void Bench::advance() {
   const uint64_t time = std::min(next_clk_, next_pclk_);
 
-  // end of a short rst_n pulse, ahead of any clock edge at the same time
-  if (pulse_end_ != 0 && pulse_end_ <= time) {
-    now_ = pulse_end_;
+  // end of a reset of set length, ahead of any clock edge at the same time
+  if (rst_release_at_ != 0 && rst_release_at_ <= time) {
+    now_ = rst_release_at_;
     context_.time(now_);
-    pulse_end_ = 0;
+    rst_release_at_ = 0;
     release_rst_n();
     if (spec_.check("compare")) check_reset_outputs();
     return;
@@ -349,6 +354,18 @@ void Bench::advance() {
   }
 }
 
+// Every edge before the time is worked, and none at it.
+void Bench::advance_to(uint64_t time) {
+  const auto next_event = [this] {
+    const uint64_t edge = std::min(next_clk_, next_pclk_);
+    return rst_release_at_ != 0 ? std::min(edge, rst_release_at_) : edge;
+  };
+  while (next_event() < time && !stop_) advance();
+  if (stop_ || time < now_) return;
+  now_ = time;
+  context_.time(now_);
+}
+
 void Bench::clk_fall() {
   if (release_pending_) {
     release_pending_ = false;
@@ -404,25 +421,19 @@ void Bench::check_reset_outputs() {
 // Valid ingress words with good CRC and no range error in the cycles before
 // phase 0 of slot 0, which the block must ignore
 void Bench::drive_release_words() {
-  const auto noise = [this]() {
-    fill_state_ ^= fill_state_ << 13;
-    fill_state_ ^= fill_state_ >> 7;
-    fill_state_ ^= fill_state_ << 17;
-    return fill_state_;
-  };
   top_->rx_valid = kPorts == 64 ? ~uint64_t{0} : (uint64_t{1} << kPorts) - 1;
   for (int p = 0; p < kPorts; ++p) {
     IngressWord word;
-    word.seq = static_cast<int>(noise() & 0xFF);
+    word.seq = static_cast<int>(next_fill() & 0xFF);
     word.arr_count = 2;
     for (Arrival& arrival : word.arr) {
-      arrival.out_port = static_cast<int>(noise() % kPorts);
-      arrival.tclass = static_cast<int>(noise() % kClasses);
+      arrival.out_port = static_cast<int>(next_fill() % kPorts);
+      arrival.tclass = static_cast<int>(next_fill() % kClasses);
     }
-    word.snap_count = static_cast<int>(noise() % (kSnapMax + 1));
-    word.status = static_cast<int>(noise() & 7);
-    word.egress_fc = static_cast<int>(noise() & (kEngines == 1 ? 1 : 0xFF));
-    word.egress_empty = kEngines == 2 && (noise() & 1);
+    word.snap_count = static_cast<int>(next_fill() % (kSnapMax + 1));
+    word.status = static_cast<int>(next_fill() & 7);
+    word.egress_fc = static_cast<int>(next_fill() & (kEngines == 1 ? 1 : 0xFF));
+    word.egress_empty = kEngines == 2 && (next_fill() & 1);
     const uint64_t sealed = encode(word);
     top_->rx_word[2 * p] = static_cast<uint32_t>(sealed);
     top_->rx_word[2 * p + 1] = static_cast<uint32_t>(sealed >> 32);
@@ -473,27 +484,42 @@ void Bench::wait_core_seen() {
   while (edges_after(core_release_) < edges && !stop_) advance();
 }
 
-// The access is on the pins, and the reset follows one clk cycle into its
-// access phase, while the access waits for the core through the synchronizers.
+// The access is on the pins, and the reset follows the given clk cycles into
+// its access phase, one unless the case gives them, while the access waits
+// for the core through the synchronizers.
 void Bench::start_waiting_access(const ResetSpec& reset) {
   apb_.start(reset.write, reset.address, reset.data);
   while (!(top_->psel && top_->penable) && !stop_) advance();
-  run_cycles(1);
+  run_cycles(reset.wait);
 }
 
-void Bench::reset_core(const ResetSpec& reset) {
-  bool error_predicted = false;
-  if (reset.during) {
-    error_predicted = reset.write ? registers_->decode(reset.address, reset.data, 0xF, model_cfg_).error
-                                  : registers_->type(reset.address) == lps::REG_UNMAPPED;
-    start_waiting_access(reset);
-  }
+// A reset placed after the cut access has completed tests nothing, so the
+// case fails.
+bool Bench::cut_too_late(const ResetSpec& reset) {
+  if (!reset.during || !apb_.result().done) return false;
+  fail("reset", std::string(reset.write ? "write " : "read ") + hex32(reset.address) +
+                    " completed before the reset fell, so the reset cut no access");
+  return true;
+}
 
-  // A pulse starts on a falling clk edge, so that it ends before the next rise.
-  if (reset.pulse > 0)
-    while ((clk_ || next_clk_ != now_ + kClkHalf) && !stop_) advance();
+// A write cut by a core reset is never carried out after the release, so
+// its register must read the reset value from the register model.
+void Bench::read_after_cut(const ResetSpec& reset) {
+  if (!reset.during || !reset.write || registers_->type(reset.address) != lps::REG_RW || stop_) return;
+  const std::string which = reset.domain == ResetSpec::kBoth ? "both resets" : "the core reset";
+  model_read(reset.address, 0xFFFFFFFFu, "read of " + hex32(reset.address) + " after " + which, false);
+}
 
-  const uint64_t tx_valid_before = top_->tx_valid;
+// A reset of set length falls on a falling clk edge, so that a pulse ends
+// before the next rise and a reset of whole cycles is released on a falling
+// edge. With a phase it waits for the falling edge of that phase.
+void Bench::place_core_fall(const ResetSpec& reset) {
+  if (reset.pulse == 0 && reset.cycles == 0 && reset.phase < 0) return;
+  while ((clk_ || next_clk_ != now_ + kClkHalf || (reset.phase >= 0 && phase_ != reset.phase)) && !stop_)
+    advance();
+}
+
+void Bench::fall_core() {
   top_->rst_n = 0;
   top_->eval();
   core_fall_ = reset_edge();
@@ -503,6 +529,20 @@ void Bench::reset_core(const ResetSpec& reset) {
   had_core_reset_ = true;
   ++epoch_;
   model_.reset();
+}
+
+void Bench::reset_core(const ResetSpec& reset) {
+  bool error_predicted = false;
+  if (reset.during) {
+    error_predicted = reset.write ? registers_->decode(reset.address, reset.data, 0xF, model_cfg_).error
+                                  : registers_->type(reset.address) == lps::REG_UNMAPPED;
+    start_waiting_access(reset);
+  }
+  place_core_fall(reset);
+  const bool too_late = cut_too_late(reset);
+
+  const uint64_t tx_valid_before = top_->tx_valid;
+  fall_core();
 
   // outputs low at once, without a clk edge
   if (spec_.check("compare")) {
@@ -510,12 +550,14 @@ void Bench::reset_core(const ResetSpec& reset) {
     if (!reset_outputs_reported_)
       figure("outputs at the fall of rst_n", "tx_valid " + hex(tx_valid_before) + " before, low at once");
   }
-  if (reset.pulse > 0) pulse_end_ = now_ + static_cast<uint64_t>(reset.pulse);
+  const bool timed = reset.pulse > 0 || reset.cycles > 0;
+  if (reset.pulse > 0) rst_release_at_ = now_ + static_cast<uint64_t>(reset.pulse);
+  if (reset.cycles > 0) rst_release_at_ = now_ + static_cast<uint64_t>(reset.cycles) * 2 * kClkHalf;
   if (!reset.early) prime_access(kRtt << LPS_CTRL_R_SHIFT, -1, "core reset");
 
   // The waiting access ends with pslverr on the fourth edge after the fall,
   // unless the core answered it before.
-  if (reset.during) {
+  if (reset.during && !too_late) {
     while (!apb_.result().done && !stop_) advance();
     const ApbResult& result = apb_.result();
     const long cut_edge = kCoreSeenFrom + 1;
@@ -534,16 +576,20 @@ void Bench::reset_core(const ResetSpec& reset) {
     else
       figure("access cut by the core reset", access + (result.error ? " answered pslverr" : " completed") + when);
   }
-  if (reset.pulse == 0) {
+  if (!timed) {
     run_cycles(40 + static_cast<long>(rng_() % 8));
     release_pending_ = true;
   }
   if (reset.early) {
     early_accesses();
-    return;
+  } else {
+    while (core_in_reset_ && !stop_) advance();
+    finish_primed_access();
   }
-  while (core_in_reset_ && !stop_) advance();
-  finish_primed_access();
+  if (timed)
+    figure("core reset of set length", std::to_string(rst_release_.rises - core_fall_.rises) +
+                                           " pclk rises while rst_n was low");
+  read_after_cut(reset);
 }
 
 // CTRL reads back to back from the first pclk cycle after rst_n rises, the
@@ -651,12 +697,13 @@ ApbResult Bench::finish_primed_access() {
 void Bench::reset_apb(const ResetSpec& reset) {
   const bool write = reset.during && reset.write;
   lps::ModelConfig cfg = model_cfg_;
-  const bool carried = write && reset.late && model_register(reset.address, reset.data, cfg) && model_;
+  const bool control = write && (reset.late || reset.pulse > 0) && model_register(reset.address, reset.data, cfg) &&
+                       model_;
   if (reset.during) {
     const long quiet_from = pclk_rises_;
     while (pclk_rises_ - quiet_from < kApbQuiet && !stop_) advance();
   }
-  if (carried) {
+  if (control) {
     deferred_ = Deferred{};
     deferred_.active = true;
     deferred_.first = dut_slot_;
@@ -671,18 +718,45 @@ void Bench::reset_apb(const ResetSpec& reset) {
     const long rises = pclk_rises_;
     while ((pclk_rises_ == rises || pclk_) && !stop_) advance();
   }
+
+  // A pulse ends on the first falling pclk edge that leaves room for it.
+  if (reset.pulse > 0) {
+    uint64_t fall = (pclk_ ? next_pclk_ : next_pclk_ + kPclkHalf) - static_cast<uint64_t>(reset.pulse);
+    while (fall < now_) fall += 2 * kPclkHalf;
+    advance_to(fall);
+  }
   const ApbResult cut = apb_.result();
+
+  // A write taken at edge S is carried out when presetn falls after edge
+  // S + 1. The port took it on its setup edge, because the bus was quiet.
+  bool carried = write && reset.late;
+  if (write && reset.pulse > 0 && !cut.done) {
+    const uint64_t next_edge = cut.setup_edge + 2 * kPclkHalf;
+    if (now_ + kPclkSetup > next_edge && now_ <= next_edge)
+      fail("reset", "presetn falls within the setup time of the edge after the write was taken, "
+                    "where either outcome is allowed, so the case cannot tell them apart");
+    carried = now_ > next_edge;
+  }
+  if (control && !carried) deferred_ = Deferred{};
 
   top_->presetn = 0;
   top_->eval();
+  const long fall_rises = pclk_rises_;
   apb_in_reset_ = true;
   apb_.reset();
-  run_cycles(24 + static_cast<long>(rng_() % 8));
+  if (reset.cycles > 0) {
+    while (pclk_rises_ - fall_rises < reset.cycles && !stop_) advance();
+  } else if (reset.pulse == 0) {
+    run_cycles(24 + static_cast<long>(rng_() % 8));
+  }
   const uint32_t ctrl = (model_cfg_.enable ? LPS_CTRL_ENABLE_MASK : 0) |
                         static_cast<uint32_t>(model_cfg_.rtt_max) << LPS_CTRL_R_SHIFT;
   prime_access(ctrl, 0, "APB reset");
   apb_release_pending_ = true;
   const ApbResult first = finish_primed_access();
+  if (reset.pulse > 0 || reset.cycles > 0)
+    figure("APB reset of set length", std::to_string(apb_release_rises_ - fall_rises) +
+                                          " pclk rises while presetn was low");
 
   // no access taken before the sixth pclk edge after the release
   const long edge = edges_after(ResetEdge{apb_release_rises_, false}, first.ready_edge);
@@ -695,10 +769,10 @@ void Bench::reset_apb(const ResetSpec& reset) {
 
   const std::string access = "write " + hex32(reset.data) + " to " + hex32(reset.address);
   if (cut.done && cut.error) fail("reset", access + " answered pslverr before presetn fell");
-  figure("write cut by the APB reset", cut.done     ? "completed before presetn fell"
-                                       : reset.late ? "taken before the last edge, carried out"
-                                                    : "taken on the last edge, dropped");
-  if (carried) {
+  figure("write cut by the APB reset", cut.done  ? "completed before presetn fell"
+                                       : carried ? "taken before the last edge, carried out"
+                                                 : "taken on the last edge, dropped");
+  if (carried && control) {
     deferred_.apply = true;
     deferred_.last = dut_slot_ + 1;
     deferred_.resolve_at = dut_slot_ + 3;
@@ -708,6 +782,56 @@ void Bench::reset_apb(const ResetSpec& reset) {
   }
   if (registers_->type(reset.address) == lps::REG_RW)
     model_read(reset.address, 0xFFFFFFFFu, "read of " + hex32(reset.address) + " after the APB reset", false);
+}
+
+// Both resets fall together, and each is released after its own length.
+// presetn keeps the length of an APB reset alone, and the first access is
+// the CTRL read after the core release, which must return the reset value.
+void Bench::reset_together(const ResetSpec& reset) {
+  if (reset.during) start_waiting_access(reset);
+  place_core_fall(reset);
+  cut_too_late(reset);
+
+  top_->presetn = 0;
+  apb_in_reset_ = true;
+  apb_.reset();
+  fall_core();
+  if (spec_.check("compare")) check_reset_outputs();
+  prime_access(kRtt << LPS_CTRL_R_SHIFT, -1, "both resets");
+
+  const bool timed = reset.pulse > 0 || reset.cycles > 0;
+  if (reset.pulse > 0) rst_release_at_ = now_ + static_cast<uint64_t>(reset.pulse);
+  if (reset.cycles > 0) rst_release_at_ = now_ + static_cast<uint64_t>(reset.cycles) * 2 * kClkHalf;
+  const uint64_t cycle = 2 * kClkHalf;
+  const uint64_t core_until = timed ? 0 : now_ + static_cast<uint64_t>(40 + rng_() % 8) * cycle;
+  const uint64_t apb_until = now_ + static_cast<uint64_t>(24 + rng_() % 8) * cycle;
+  bool core_requested = timed;
+  bool apb_requested = false;
+  while ((apb_in_reset_ || core_in_reset_) && !stop_) {
+    if (!core_requested && now_ >= core_until) {
+      core_requested = true;
+      release_pending_ = true;
+    }
+    if (!apb_requested && now_ >= apb_until) {
+      apb_requested = true;
+      apb_release_pending_ = true;
+    }
+    advance();
+  }
+  const ApbResult first = finish_primed_access();
+  figure("releases of both resets", "presetn " + std::to_string(apb_release_rises_ - core_fall_.rises) +
+                                        " and rst_n " + std::to_string(rst_release_.rises - core_fall_.rises) +
+                                        " pclk rises after the fall");
+
+  const long edge = edges_after(ResetEdge{apb_release_rises_, false}, first.ready_edge);
+  if (!first.timeout && edge <= kApbTakeFrom)
+    fail("reset", "access after both resets saw pready high on pclk edge " + std::to_string(edge) +
+                      " after the APB release, before edge " + std::to_string(kApbTakeFrom + 1));
+  else if (!first.timeout)
+    figure("pready after both resets", "on pclk edge " + std::to_string(edge) + " after the APB release and " +
+                                           std::to_string(edges_after(core_release_, first.ready_edge)) +
+                                           " after the core release");
+  read_after_cut(reset);
 }
 
 void Bench::release_core() {
@@ -878,12 +1002,15 @@ long Bench::traffic_slot_of(long dut_slot) const {
 void Bench::drive_idle() {
   // rx_word is only defined in phase 0, so other phases carry noise
   top_->rx_valid = 0;
-  for (int k = 0; k < 2 * kPorts; ++k) {
-    fill_state_ ^= fill_state_ << 13;
-    fill_state_ ^= fill_state_ >> 7;
-    fill_state_ ^= fill_state_ << 17;
-    top_->rx_word[k] = static_cast<uint32_t>(fill_state_);
-  }
+  for (int k = 0; k < 2 * kPorts; ++k) top_->rx_word[k] = static_cast<uint32_t>(next_fill());
+}
+
+// xorshift64
+uint64_t Bench::next_fill() {
+  fill_state_ ^= fill_state_ << 13;
+  fill_state_ ^= fill_state_ >> 7;
+  fill_state_ ^= fill_state_ << 17;
+  return fill_state_;
 }
 
 void Bench::read_outputs() {
@@ -1356,8 +1483,12 @@ void Bench::run_traffic() {
       figure("APB reset at traffic slot", std::to_string(traffic_slot()));
       reset_apb(*event.reset);
     } else {
-      figure("core reset at traffic slot", std::to_string(traffic_slot()));
-      reset_core(*event.reset);
+      const bool both = event.reset->domain == ResetSpec::kBoth;
+      figure(both ? "both resets at traffic slot" : "core reset at traffic slot", std::to_string(traffic_slot()));
+      if (both)
+        reset_together(*event.reset);
+      else
+        reset_core(*event.reset);
       configure();
       if (wait_links_up(kBringUpLimit)) figure("links up again at slot", std::to_string(all_up_slot_));
     }

@@ -46,11 +46,14 @@ class Bench {
   // Clocks, resets and registers
   // ---------------------------------------------------------------------------
   void advance();
+  void advance_to(uint64_t time);
   void clk_fall();
   void run_cycles(long cycles);
   void run_slots(long slots);
   void reset_both();
   void reset_core(const ResetSpec& reset);
+  void place_core_fall(const ResetSpec& reset);
+  void fall_core();
   void release_rst_n();
   void core_released();
   void release_core();
@@ -72,7 +75,10 @@ class Bench {
   void case_access(const AccessSpec& access);
   bool model_register(uint32_t address, uint32_t data, lps::ModelConfig& cfg, uint32_t strobe = 0xF) const;
   void reset_apb(const ResetSpec& reset);
+  void reset_together(const ResetSpec& reset);
   void start_waiting_access(const ResetSpec& reset);
+  bool cut_too_late(const ResetSpec& reset);
+  void read_after_cut(const ResetSpec& reset);
   void prime_access(uint32_t expected_ctrl, long after_rises, const std::string& which);
   ApbResult finish_primed_access();
   void early_accesses();
@@ -169,6 +175,7 @@ class Bench {
   void observe_sampled(int port, const LinkWord& word);
   void step_model();
   void drive_idle();
+  uint64_t next_fill();
 
   bool silenced(int port) const;
   long traffic_slot() const;
@@ -206,7 +213,7 @@ class Bench {
   bool core_in_reset_ = true;
   bool release_pending_ = false;
   int release_edges_ = 0;               // clk rises left until the core reset is released
-  uint64_t pulse_end_ = 0;              // ps at which a short rst_n pulse ends, or 0
+  uint64_t rst_release_at_ = 0;         // ps at which rst_n rises after a reset of set length, or 0
   bool reset_outputs_reported_ = false;
   bool apb_in_reset_ = true;
   bool apb_release_pending_ = false;

@@ -264,6 +264,79 @@ void parse_target(LineReader& line, CaseSpec& spec) {
   spec.targets.push_back(target);
 }
 
+ResetSpec parse_reset(LineReader& line) {
+  ResetSpec reset;
+  const std::string domain = line.word();
+  if (domain == "core") reset.domain = ResetSpec::kCore;
+  else if (domain == "apb") reset.domain = ResetSpec::kApb;
+  else if (domain == "both") reset.domain = ResetSpec::kBoth;
+  else line.fail("unknown reset " + domain);
+  const bool core = reset.domain != ResetSpec::kApb;
+  reset.at = line.integer();
+
+  // length and placement
+  bool during = false;
+  bool waits = false;
+  while (line.more() && !during) {
+    const std::string option = line.word();
+    if (option == "during") {
+      during = true;
+    } else if (option == "pulse" || option == "cycles") {
+      if (reset.pulse > 0 || reset.cycles > 0) line.fail("reset takes one of pulse and cycles");
+      const long value = line.integer();
+      if (value <= 0) line.fail(option + " must be positive");
+      (option == "pulse" ? reset.pulse : reset.cycles) = value;
+    } else if (option == "phase") {
+      if (!core) line.fail("phase is given for core and both resets only");
+      reset.phase = static_cast<int>(line.integer());
+      if (reset.phase < 0 || reset.phase > 7) line.fail("phase outside 0 to 7");
+    } else if (option == "wait") {
+      if (!core) line.fail("wait is given for core and both resets only");
+      reset.wait = line.integer();
+      if (reset.wait < 1) line.fail("wait below 1");
+      waits = true;
+    } else if (option == "early") {
+      if (reset.domain != ResetSpec::kCore) line.fail("early is given for a core reset alone only");
+      reset.early = true;
+    } else {
+      line.fail("reset takes pulse, cycles, phase, wait, early or during after its slot");
+    }
+  }
+  if (!during) {
+    if (waits) line.fail("wait needs during");
+    return reset;
+  }
+
+  // access cut by the reset
+  const std::string kind = line.word();
+  if (kind != "write" && kind != "read") line.fail("reset during takes write or read");
+  reset.during = true;
+  reset.write = kind == "write";
+  reset.address = line.address();
+  if (reset.write) reset.data = static_cast<uint32_t>(line.integer());
+  if (reset.domain == ResetSpec::kApb && reset.address == 0x0004)
+    line.fail("the access after an APB reset reads CTRL, so CTRL cannot be written during it");
+  if (reset.write && line.more()) {
+    if (line.word() != "late") line.fail("reset during write takes late or nothing after its value");
+    if (reset.domain != ResetSpec::kApb) line.fail("late is given for an APB reset alone only");
+    if (reset.pulse > 0) line.fail("late places the fall of presetn, so it cannot follow pulse");
+    reset.late = true;
+  }
+
+  // The access cut by a short core reset can hold the bus past the first
+  // pclk cycle after the release.
+  if (reset.early && (reset.pulse > 0 || reset.cycles > 0))
+    line.fail("early cannot follow an access cut by a pulse or a reset of set cycles");
+
+  // The testbench carries out a cut write in the model for the controls only.
+  const uint32_t offset = reset.address & 0x3F;
+  const bool control = reset.address == 0x0008 || reset.address == 0x000C ||
+                       (reset.address >= 0x1000 && (offset == 0x00 || offset == 0x08));
+  if (reset.domain == ResetSpec::kApb && reset.write && (reset.late || reset.pulse > 0) && !control)
+    line.fail("an APB reset that may carry out its write takes LINK_CFG, CREDIT_CFG, PORT_CTRL or QUANTUM");
+  return reset;
+}
+
 }  // namespace
 
 uint64_t seed_hash(const std::string& text) {
@@ -357,56 +430,9 @@ CaseSpec load_case(const std::string& path) {
     } else if (key == "inject") {
       parse_inject(line, spec);
     } else if (key == "reset") {
-      ResetSpec reset;
-      const std::string domain = line.word();
-      if (domain == "core") reset.domain = ResetSpec::kCore;
-      else if (domain == "apb") reset.domain = ResetSpec::kApb;
-      else line.fail("unknown reset " + domain);
-      reset.at = line.integer();
-      while (line.more()) {
-        const std::string option = line.word();
-        if (option == "pulse" || option == "early") {
-          if (reset.domain != ResetSpec::kCore) line.fail(option + " is given for a core reset only");
-          if (option == "early") {
-            reset.early = true;
-            continue;
-          }
-          reset.pulse = line.integer();
-          if (reset.pulse <= 0) line.fail("reset pulse width must be positive");
-          continue;
-        }
-        if (option != "during") line.fail("reset takes pulse, early or during after its slot");
-        // The access cut by a pulse holds the bus past the first pclk cycle
-        // after the release.
-        if (reset.early && reset.pulse > 0)
-          line.fail("early cannot follow an access cut by a reset pulse");
-        const std::string kind = line.word();
-        if (kind != "write" && kind != "read") line.fail("reset during takes write or read");
-        // Whether the core carries out a write cut by a pulse is not
-        // specified, because the core is up again before the request rises.
-        if (kind == "write" && reset.pulse > 0) line.fail("a reset pulse takes during read only");
-        reset.during = true;
-        reset.write = kind == "write";
-        reset.address = line.address();
-        if (reset.write) reset.data = static_cast<uint32_t>(line.integer());
-        if (reset.domain == ResetSpec::kApb && reset.address == 0x0004)
-          line.fail("the access after an APB reset reads CTRL, so CTRL cannot be written during it");
-        if (reset.write && line.more()) {
-          if (line.word() != "late") line.fail("reset during write takes late or nothing after its value");
-          if (reset.domain != ResetSpec::kApb) line.fail("late is given for an APB reset only");
-          reset.late = true;
-        }
-        // The testbench carries out a cut write in the model for the
-        // controls only.
-        const uint32_t offset = reset.address & 0x3F;
-        const bool control = reset.address == 0x0008 || reset.address == 0x000C ||
-                             (reset.address >= 0x1000 && (offset == 0x00 || offset == 0x08));
-        if (reset.late && !control) line.fail("late takes LINK_CFG, CREDIT_CFG, PORT_CTRL or QUANTUM");
-        break;
-      }
-      if (!spec.resets.empty() && reset.at <= spec.resets.back().at)
+      spec.resets.push_back(parse_reset(line));
+      if (spec.resets.size() > 1 && spec.resets.back().at <= spec.resets[spec.resets.size() - 2].at)
         line.fail("resets must be in slot order");
-      spec.resets.push_back(reset);
     } else if (key == "rtt") {
       spec.rtt = static_cast<int>(line.integer());
       if (spec.rtt < 1 || spec.rtt > 64) line.fail("R outside 1 to 64");

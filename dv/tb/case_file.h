@@ -113,12 +113,15 @@ struct WatchSpec {
   long until = 0;
 };
 
-// A reset of one domain, asserted while an access waits for the core when
-// `during` is set
+// A reset of one domain or of both, asserted while an access waits for the
+// core when `during` is set
 struct ResetSpec {
-  enum Domain { kCore, kApb } domain = kCore;
+  enum Domain { kCore, kApb, kBoth } domain = kCore;
   long at = 0;
-  long pulse = 0;                 // ps of a core reset pulse within one clk cycle, 0 for a long reset
+  long pulse = 0;                 // ps of a pulse shorter than one cycle of its clock, 0 for none
+  long cycles = 0;                // cycles of its own clock, 0 for the default length
+  int phase = -1;                 // rst_n falls on the falling clk edge of this phase, -1 for any
+  long wait = 1;                  // clk cycles into the access phase of the access cut
   bool early = false;             // CTRL reads from the first pclk cycle after the release
   bool during = false;
   bool write = true;
