@@ -1,14 +1,6 @@
 // =============================================================================
 // lps_reset.sv : registered distribution of the core reset
 // =============================================================================
-//
-// rst_n clears one root flop, the root clears one flop per copy, and each copy
-// resets the flops of one unit instance. Every flop is cleared asynchronously
-// by the stage before it and loads 1 at every clk edge, so an assertion of
-// rst_n reaches every copy without a clock edge, and a release reaches every
-// copy at the second clk edge after it (RESET_STAGES in lps_pkg). Each stage
-// drives a net that the placer keeps within one clk cycle, where the port
-// would drive one net across the whole block.
 
 module lps_reset
   import lps_pkg::*;
@@ -25,6 +17,10 @@ module lps_reset
   end
 
   logic root_rst_n;
+
+  // Each flop is cleared by the stage before it and loads 1, so the assertion
+  // of rst_n reaches every copy without a clock edge. The release takes one
+  // clk edge per stage, and each stage is timed as a path of one cycle.
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) root_rst_n <= 1'b0;

@@ -88,8 +88,8 @@ module lps_top
     );
   end
 
-  // The phase is 0 for as long as the core is in reset, so slot_start is
-  // held low until phase 0 of slot 0.
+  // The phase is 0 throughout the core reset, so the reset itself holds
+  // slot_start low until phase 0 of slot 0.
   assign slot_start = core_rst_n && phase == PH_RX_SAMPLE;
 
   // ===========================================================================

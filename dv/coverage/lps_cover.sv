@@ -454,6 +454,33 @@ module lps_cover_match
 endmodule
 
 // =============================================================================
+// Core reset points
+// =============================================================================
+
+module lps_cover_reset (
+    input logic clk,
+    input logic rst_n,
+    input logic copy_rst_n
+);
+
+  // Set by an edge that samples rst_n low, so that a copy held low without
+  // such an edge shows a pulse that only the asynchronous clear has seen.
+  logic low_at_edge;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) low_at_edge <= 1'b1;
+    else if (copy_rst_n) low_at_edge <= 1'b0;
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  c_reset_pulse_between_edges :
+  cover property (rst_n && !copy_rst_n && !low_at_edge);
+
+endmodule
+
+// =============================================================================
 // Bindings
 // =============================================================================
 
@@ -519,4 +546,10 @@ bind lps_match lps_cover_match #(
     .diagonal     (diagonal),
     .commit_strobe(commit_strobe),
     .commit       (commit)
+);
+
+bind lps_reset lps_cover_reset u_cover_reset (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .copy_rst_n(copy_rst_n[0])
 );

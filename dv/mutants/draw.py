@@ -12,15 +12,16 @@ import argparse
 import pathlib
 import re
 import subprocess
+import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 # top-level case that each unit's mutants are run against
 UNIT_CASE = {"lps_link_rx": "link_faults_p8", "lps_csr": "class_quanta", "lps_req": "class_quanta",
-             "lps_credit": "light_random_c8",
+             "lps_credit": "light_random_c8", "lps_reset": "reset_release_p8",
              "lps_itm_pack": "test-unit-itm-pack", "lps_itm_qm": "test-unit-itm-qm"}
 UNITS = ["lps_link_rx", "lps_voq_image", "lps_req", "lps_match", "lps_credit",
-         "lps_grant_tx", "lps_align", "lps_csr"]
+         "lps_grant_tx", "lps_align", "lps_csr", "lps_reset"]
 
 # fixed operator list, tried in this order from the row's starting point
 OPERATORS = [
@@ -81,11 +82,11 @@ def shuffled(rows, seed):
     listing = "\n".join(str(index) for index in range(len(rows)))
     source = subprocess.run(["bash", "-c", f"yes {seed} | head -c 65536"],
                             capture_output=True, check=True).stdout
-    random_file = ROOT / "build/mutants/random_source"
-    random_file.parent.mkdir(parents=True, exist_ok=True)
-    random_file.write_bytes(source)
-    order = subprocess.run(["shuf", f"--random-source={random_file}"], input=listing,
-                           capture_output=True, text=True, check=True).stdout.split()
+    with tempfile.NamedTemporaryFile() as random_file:
+        random_file.write(source)
+        random_file.flush()
+        order = subprocess.run(["shuf", f"--random-source={random_file.name}"], input=listing,
+                               capture_output=True, text=True, check=True).stdout.split()
     return [rows[int(index)] for index in order]
 
 
