@@ -48,6 +48,14 @@ def is_flop(kind):
     return "DFF" in kind
 
 
+def is_flop_reset(kind, pin):
+    return is_flop(kind) and pin in RESET_PINS
+
+
+def flop_name(name):
+    return name.lstrip("\\").split("$")[0]
+
+
 def is_wire(kind):
     return kind.startswith(("INV", "BUF"))
 
@@ -80,7 +88,7 @@ def unit_flops(netlist, kind):
         total = 0
         for name, pin in reach(cells, loads, "rst_n"):
             sub = cells[name][0]
-            if is_flop(sub) and pin in RESET_PINS:
+            if is_flop_reset(sub, pin):
                 total += 1
             elif pin == "rst_n":
                 total += unit_flops(netlist, sub)
@@ -107,14 +115,14 @@ def main():
     if len(root_loads) != 1:
         fail(f"rst_n has {len(root_loads)} loads in lps_top, 1 expected")
     root, root_pin = root_loads[0]
-    if not is_flop(cells[root][0]) or root_pin not in RESET_PINS:
+    if not is_flop_reset(cells[root][0], root_pin):
         fail(f"rst_n reaches {root} pin {root_pin}, not the reset of a flop")
 
     # copies
     copies = []
     for name, pin in reach(cells, loads, output(root)):
         kind, _, keep = cells[name]
-        if not is_flop(kind) or pin not in RESET_PINS:
+        if not is_flop_reset(kind, pin):
             fail(f"root output reaches {name} pin {pin}, not the reset of a flop")
         if not keep:
             fail(f"copy {name} has no keep attribute")
@@ -133,7 +141,7 @@ def main():
         unit_total = 0
         for name, pin in reach(cells, loads, output(copy)):
             kind = cells[name][0]
-            if is_flop(kind) and pin in RESET_PINS:
+            if is_flop_reset(kind, pin):
                 flops += 1
             elif kind.startswith("\\lps_") and pin == "rst_n":
                 units.append(name.lstrip("\\"))
@@ -143,7 +151,7 @@ def main():
                 logic += 1
         if flops + unit_total == 0:
             fail(f"copy {copy} resets no flop")
-        rows.append((copy.lstrip("\\").split("$")[0], flops, unit_total, logic, units))
+        rows.append((flop_name(copy), flops, unit_total, logic, units))
 
     # every unit instance behind a copy, one copy per RTL unit
     owner = {}
@@ -164,7 +172,7 @@ def main():
     for copy, flops, unit_total, logic, units in rows:
         print(f"  {copy:24} {flops:9} {unit_total:10} {logic:5}  {' '.join(units)}")
     total = sum(row[1] + row[2] for row in rows)
-    print(f"reset tree: PASS, root {root.lstrip(chr(92)).split('$')[0]} and {len(copies)} copies,"
+    print(f"reset tree: PASS, root {flop_name(root)} and {len(copies)} copies,"
           f" {total} flops behind the copies")
 
 

@@ -153,6 +153,17 @@ module lps_gls_xcheck_tb;
     end
   endtask
 
+  // unknown bits, then the value where it is defined
+  task automatic check_output(input string name, input logic [PORTS-1:0] value,
+                              input logic [PORTS-1:0] expected, input bit compare,
+                              input int cycle);
+    if ($isunknown(value)) begin
+      report(name, value, cycle);
+    end else if (compare && value !== expected) begin
+      report_value(name, value, expected, cycle);
+    end
+  endtask
+
   // outputs of cycle c + cycle
   task automatic check_core(input int cycle);
     int               slot_cycle;
@@ -163,23 +174,9 @@ module lps_gls_xcheck_tb;
     phase0      = slot_cycle >= 0 && slot_cycle % int'(SLOT_CYCLES) == 0;
     tx_expected = phase0 && slot_cycle >= int'(SLOT_CYCLES) ? '1 : '0;
 
-    if ($isunknown(tx_valid)) begin
-      report("tx_valid", tx_valid, cycle);
-    end else if (tx_valid !== tx_expected) begin
-      report_value("tx_valid", tx_valid, tx_expected, cycle);
-    end
-
-    if ($isunknown(slot_start)) begin
-      report("slot_start", PORTS'(slot_start), cycle);
-    end else if (slot_start !== phase0) begin
-      report_value("slot_start", PORTS'(slot_start), PORTS'(phase0), cycle);
-    end
-
-    if ($isunknown(xbar_valid)) begin
-      report("xbar_cfg valid", xbar_valid, cycle);
-    end else if (slot_cycle < 0 && xbar_valid !== '0) begin
-      report_value("xbar_cfg valid", xbar_valid, '0, cycle);
-    end
+    check_output("tx_valid", tx_valid, tx_expected, 1'b1, cycle);
+    check_output("slot_start", PORTS'(slot_start), PORTS'(phase0), 1'b1, cycle);
+    check_output("xbar_cfg valid", xbar_valid, '0, slot_cycle < 0, cycle);
 
     if (cycle > 0 && slot_start === 1'b1) slot_starts++;
   endtask

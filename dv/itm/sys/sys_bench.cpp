@@ -24,6 +24,7 @@ using itm_tb::print_figure;
 constexpr uint64_t kClkHalf = 1042;     // ps, 480 MHz
 constexpr uint64_t kPclkHalf = 5000;    // ps, 100 MHz
 constexpr uint64_t kPclkOffset = 1337;  // ps, keeps the two clocks apart
+constexpr uint64_t kPclkPeriod = 2 * kPclkHalf;
 constexpr int kLinkUp = 3;
 constexpr long kReadyLimit = 4000;      // slots
 constexpr long kBringUpLimit = 1500;    // slots
@@ -34,6 +35,16 @@ constexpr int kCoreUpEdges = 4;         // pclk edges until it sees the release
 constexpr uint64_t kEdgeMargin = 500;   // ps kept between a reset release and a pclk edge
 constexpr long kRestartSearch = 1000;   // slots searched for a restart with a pclk edge between
 constexpr uint32_t kSchedulerId = sys_tb::kEngines == 1 ? 0x4C100108u : 0x4C100208u;
+
+// first pclk rise at or after a time
+uint64_t pclk_rise_from(uint64_t time) {
+  return kPclkOffset + (time - kPclkOffset + kPclkPeriod - 1) / kPclkPeriod * kPclkPeriod;
+}
+
+// access refused by the APB port, pslverr on the edge after the setup phase
+bool refused_at_once(const tb::ApbResult& result) {
+  return result.error && !result.timeout && result.ready_edge == result.setup_edge + kPclkPeriod;
+}
 
 // card registers
 constexpr uint32_t kCardBuildId = 0x000;
@@ -227,7 +238,7 @@ void Bench::advance() {
     }
     // The core reset falls on pclk, away from every clk edge, in phase 2 to 5
     // of a slot whose grant words and configuration have been taken.
-    const long phase = ((cycle_ % kPhases) + kPhases) % kPhases;
+    const int phase = phase_of(cycle_);
     if (reset_fall_pending_ && running_ && phase >= 2 && phase <= 5) {
       reset_fall_pending_ = false;
       core_in_reset_ = true;
@@ -294,6 +305,10 @@ void Bench::check_reset_outputs(const std::string& when) {
         fail("reset", "xbar_cfg valid of engine " + std::to_string(e) + " output " + std::to_string(o) + " high " +
                           when);
 }
+
+// The core reset follows a release of rst_n on a clk fall at the
+// kResetStages-th clk rise.
+uint64_t Bench::core_up_time(uint64_t release) { return release + (2 * kResetStages - 1) * kClkHalf; }
 
 uint64_t Bench::fall_time(long cycle) const {
   return cycle_fall_ + static_cast<uint64_t>(cycle - cycle_) * 2 * kClkHalf;
@@ -417,13 +432,10 @@ tb::ApbResult Bench::probe(uint32_t address) {
 // the release of rst_n and that of the core reset, clear of both. The APB
 // port must count its edges from the core reset, and that edge shows it.
 long Bench::restart_slot(long earliest, int& edges_between) const {
-  const uint64_t period = 2 * kPclkHalf;
   for (long slot = earliest; slot < earliest + kRestartSearch; ++slot) {
     const uint64_t release = fall_time(slot * kPhases - kResetStages);
-    const uint64_t core_up = release + (2 * kResetStages - 1) * kClkHalf;
-    const uint64_t from = release + kEdgeMargin;
-    const uint64_t edge = kPclkOffset + (from - kPclkOffset + period - 1) / period * period;
-    if (edge + kEdgeMargin <= core_up) {
+    const uint64_t edge = pclk_rise_from(release + kEdgeMargin);
+    if (edge + kEdgeMargin <= core_up_time(release)) {
       edges_between = 1;
       return slot;
     }
@@ -447,13 +459,12 @@ void Bench::core_reset(const ResetSpec& reset) {
            std::to_string(result.ready_edge) + " ps, pslverr " + std::to_string(result.error) +
            (result.timeout ? ", timed out" : "");
   };
-  const uint64_t period = 2 * kPclkHalf;
 
   // accesses in the reset
   while (pclk_rises_ <= reset_fall_rises_ + kCoreDownEdges) advance();
   for (int k = 0; k < 2; ++k) {
     const tb::ApbResult result = probe(LPS_BUILD_ID);
-    if (!result.error || result.timeout || result.ready_edge != result.setup_edge + period)
+    if (!refused_at_once(result))
       fail("reset", "scheduler read in the core reset " + text(result) + ", pslverr at once expected");
   }
 
@@ -465,7 +476,7 @@ void Bench::core_reset(const ResetSpec& reset) {
                       " slots with a pclk edge between the two releases");
   release_cycle_ = restart * kPhases - kResetStages;
   const uint64_t release = fall_time(release_cycle_);
-  const uint64_t core_up = release + (2 * kResetStages - 1) * kClkHalf;
+  const uint64_t core_up = core_up_time(release);
   epoch_ = restart;
   scheduler_missed_.fill(0);
   while (core_in_reset_) advance();
@@ -473,20 +484,20 @@ void Bench::core_reset(const ResetSpec& reset) {
   // Accesses from the release on. The first is set up at the fourth pclk
   // edge after the core reset rises, the last refused, or at the fifth, the
   // first taken, alternating between resets.
-  const uint64_t first_edge = kPclkOffset + (core_up - kPclkOffset + period) / period * period;
+  const uint64_t first_edge = pclk_rise_from(core_up + 1);
   const int target = kCoreUpEdges + static_cast<int>(index % 2);
-  while (now_ < first_edge + static_cast<uint64_t>(target - 3) * period) advance();
+  while (now_ < first_edge + static_cast<uint64_t>(target - 3) * kPclkPeriod) advance();
   bool taken = false;
   for (int k = 0; k < 8 && !taken; ++k) {
     const tb::ApbResult result = probe(LPS_BUILD_ID);
-    const long edge = static_cast<long>((result.setup_edge - first_edge) / period) + 1;
+    const long edge = static_cast<long>((result.setup_edge - first_edge) / kPclkPeriod) + 1;
     if (k == 0 && edge != target)
       fail("reset", "first read after the release set up at edge " + std::to_string(edge) + ", not " +
                         std::to_string(target));
     taken = edge > kCoreUpEdges;
     const std::string where = "scheduler read set up at pclk edge " + std::to_string(edge) +
                               " after the core reset release " + text(result);
-    if (!taken && (!result.error || result.timeout || result.ready_edge != result.setup_edge + period))
+    if (!taken && !refused_at_once(result))
       fail("reset", where + ", pslverr at once expected");
     if (taken && (result.error || result.timeout || result.rdata != kSchedulerId))
       fail("reset", where + " read " + hex32(result.rdata) + ", BUILD_ID expected");
@@ -507,7 +518,7 @@ void Bench::core_reset(const ResetSpec& reset) {
 // their cycle. The cards' phases are those of the scheduler.
 void Bench::clk_rise() {
   if (!running_) return;
-  const int phase = static_cast<int>(((cycle_ % kPhases) + kPhases) % kPhases);
+  const int phase = phase_of(cycle_);
   if (scheduler_up()) {
     if (static_cast<bool>(top_->slot_start) != (phase == 0))
       fail("timing", "scheduler slot_start " + std::to_string(top_->slot_start) + " in phase " + std::to_string(phase));
@@ -659,7 +670,7 @@ void Bench::clk_fall() {
     core_in_reset_ = false;
     top_->rst_n = 1;
   }
-  const int phase = static_cast<int>(((cycle_ % kPhases) + kPhases) % kPhases);
+  const int phase = phase_of(cycle_);
   if (phase == 0) {
     ++slot_;
     for (auto& card : cards_)

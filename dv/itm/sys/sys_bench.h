@@ -45,6 +45,9 @@ class Bench {
   static constexpr int kScheduler = kCards;     // APB device of the scheduler
   static constexpr int kResetStages = 2;        // clk edges from rst_n to the core reset
 
+  // phase of a cycle, those before cycle 0 included
+  static int phase_of(long cycle) { return static_cast<int>(((cycle % kPhases) + kPhases) % kPhases); }
+
   // cells of one VOQ in departure order, those dropped at the crossbar included
   struct Reassembly {
     int expect_seq = 0;
@@ -125,6 +128,7 @@ class Bench {
   bool bring_up(bool first);
   bool scheduler_up() const;
   void check_reset_outputs(const std::string& when);
+  static uint64_t core_up_time(uint64_t release);
   uint64_t fall_time(long cycle) const;
   long restart_slot(long earliest, int& edges_between) const;
   tb::ApbResult probe(uint32_t address);
