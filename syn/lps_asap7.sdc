@@ -100,9 +100,8 @@ if {!$slice} {
 
   # OpenSTA 3.1 accepts set_ideal_network but ignores it. Before placement the
   # reset ports are therefore given no driving cell, so each drives its
-  # unbuffered net ideally and synthesis checks the input delay against the
-  # recovery and removal times of every flop. At layout they are driven like
-  # the data ports, through the tree that the flow has built.
+  # unbuffered net with no delay. At layout they are driven like the data
+  # ports, through the tree that the flow has built.
   if {$layout} {
     set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [concat $core_reset $apb_reset]
   }

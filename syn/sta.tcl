@@ -17,7 +17,8 @@ link_design  $top
 read_sdc     $::env(SYN_SDC)
 
 # The reset ports have no driving cell here (see the SDC), so recovery and
-# removal measure the input delay at every flop without the tree of placement.
+# removal measure the input delay at the flops they reach without the tree of
+# placement. The nets of the registered distribution get the tree below.
 set sta_recovery_removal_checks_enabled 1
 
 # -----------------------------------------------------------------------------
@@ -76,19 +77,48 @@ proc slack_or_none {found} {
   expr {[llength $found] ? [lindex $found 0] : "none"}
 }
 
-# asynchronous set and reset pins reached from each reset port
+# paths of a reset port start at the port, those of the stages anywhere
+proc reset_from {port} {
+  if {$port eq "stages"} {
+    return {}
+  }
+  return [list -from [get_ports $port]]
+}
+
+# asynchronous set and reset pins reached from each reset port, and the
+# pins reset from inside the design
 proc reset_endpoints {} {
   foreach pin [all_registers -async_pins] {
     set async([get_full_name $pin]) 1
   }
+
+  # tied-off pins, through every level of the hierarchy
+  foreach cell [get_cells -hierarchical -filter "ref_name =~ TIE*" *] {
+    foreach pin [get_pins -of_objects $cell -filter "direction==output"] {
+      set net [$pin net]
+      if {$net eq "NULL"} continue
+      set it [[$net highest_connected_net] connected_pin_iterator]
+      while {[$it has_next]} {
+        unset -nocomplain async([get_full_name [$it next]])
+      }
+      $it finish
+    }
+  }
   set found [dict create]
   foreach port {rst_n presetn} {
     if {[llength [get_ports -quiet $port]] == 0} continue
-    dict set found $port [lmap pin [get_fanout -from [get_ports $port] -flat -endpoints_only] {
+    dict set found $port [lmap pin [get_fanout {*}[reset_from $port] -flat -endpoints_only] {
       if {![info exists async([get_full_name $pin])]} continue
+      unset async([get_full_name $pin])
       set pin
     }]
   }
+
+  # The pins left are cleared by a flop of the registered distribution.
+  dict set found stages [lmap pin [all_registers -async_pins] {
+    if {![info exists async([get_full_name $pin])]} continue
+    set pin
+  }]
   return $found
 }
 
@@ -124,10 +154,155 @@ foreach cell [all_registers -cells] {
   }
 }
 
+# -----------------------------------------------------------------------------
+# Reset stages before placement
+# -----------------------------------------------------------------------------
+
+# A flop of the registered distribution drives the reset pins of a whole
+# unit through one unbuffered net, which would time as one gate driving
+# thousands of pins. Each such net gets a tree of buffers with no wire in the
+# netlist that OpenSTA holds, to time the stages as placement will build them.
+set reset_tree_cell   BUFx4_ASAP7_75t_R
+set reset_tree_fanout 16
+set reset_tree_count  0
+
+proc child_name {inst name} {
+  if {$inst eq "NULL" || [$inst parent] eq "NULL"} {
+    return $name
+  }
+  return "[get_full_name $inst]/$name"
+}
+
+# loads of one local net onto buffers, weight left on the net
+proc reset_tree_level {net loads fixed} {
+  set inst [$net instance]
+  while {[llength $loads] > 1} {
+    set total $fixed
+    foreach load $loads {
+      incr total [lindex $load 1]
+    }
+    if {$total <= $::reset_tree_fanout} break
+    set groups {}
+    set group  {}
+    set weight 0
+    foreach load $loads {
+      lassign $load pin w
+      if {$weight > 0 && $weight + $w > $::reset_tree_fanout} {
+        lappend groups $group
+        set group  {}
+        set weight 0
+      }
+      lappend group $pin
+      incr weight $w
+    }
+    lappend groups $group
+    set loads {}
+    foreach group $groups {
+      set id   [incr ::reset_tree_count]
+      set buf  [child_name $inst lps_rtree_buf_$id]
+      set wire [child_name $inst lps_rtree_net_$id]
+      make_instance $buf $::reset_tree_cell
+      make_net $wire
+      connect_pin [get_full_name $net] $buf/A
+      connect_pin $wire $buf/Y
+      foreach pin $group {
+        set name [get_full_name $pin]
+        disconnect_pin [get_full_name $net] $name
+        connect_pin $wire $name
+      }
+      lappend loads [list [get_pins $buf/A] 1]
+    }
+  }
+  set total $fixed
+  foreach load $loads {
+    incr total [lindex $load 1]
+  }
+  return $total
+}
+
+# one local net and every net beyond it except through the pin entered by,
+# weight put on that pin
+proc reset_tree_net {net from} {
+  set loads {}
+  set fixed 0
+  set it [$net pin_iterator]
+  while {[$it has_next]} {
+    set pin [$it next]
+    if {$pin eq $from} continue
+    if {[$pin is_hierarchical]} {
+      if {[get_property $pin direction] ne "input"} continue
+      set inner [[$pin term] net]
+      if {$inner eq "NULL"} continue
+      set w [reset_tree_net $inner [$pin term]]
+      if {$w > 0} {
+        lappend loads [list $pin $w]
+      }
+    } elseif {[get_property $pin direction] eq "input"} {
+      lappend loads [list $pin 1]
+    }
+  }
+  $it finish
+  set it [$net term_iterator]
+  while {[$it has_next]} {
+    set term [$it next]
+    if {$term eq $from} continue
+    set outer [[$term pin] net]
+    if {$outer ne "NULL"} {
+      incr fixed [reset_tree_net $outer [$term pin]]
+    }
+  }
+  $it finish
+  return [reset_tree_level $net $loads $fixed]
+}
+
+# leaf drivers of the reset nets other than ports and tie cells
+proc reset_stage_drivers {} {
+  set nets {}
+  foreach pin [all_registers -async_pins] {
+    set net [get_nets -quiet -of_objects $pin]
+    if {$net eq ""} continue
+    dict set nets [get_full_name [$net highest_connected_net]] [$net highest_connected_net]
+  }
+  set drivers {}
+  dict for {name net} $nets {
+    set it [$net connected_pin_iterator]
+    while {[$it has_next]} {
+      set pin [$it next]
+      if {![$pin is_leaf] || ![$pin is_driver]} continue
+      set cell [get_property [$pin instance] ref_name]
+      if {[string match TIE* $cell]} continue
+      dict set drivers [get_full_name $pin] $pin
+    }
+    $it finish
+  }
+  return [dict values $drivers]
+}
+
+foreach driver [reset_stage_drivers] {
+  reset_tree_net [$driver net] $driver
+}
+
+# fanout of every stage driver, the new buffers included
+foreach driver [reset_stage_drivers] {
+  set loads 0
+  set it [[[$driver net] highest_connected_net] connected_pin_iterator]
+  while {[$it has_next]} {
+    set pin [$it next]
+    if {[$pin is_leaf] && [$pin is_load]} {
+      incr loads
+    }
+  }
+  $it finish
+  if {$loads > $reset_tree_fanout} {
+    error "reset tree: [get_full_name $driver] drives $loads loads"
+  }
+}
+
 section counts
 puts $report "cells   [llength $all_cells]"
 puts $report "flops   [llength $all_regs]"
 puts $report "macros  [llength $macros]"
+puts $report "reset_tree_buffers $reset_tree_count"
 
 # -----------------------------------------------------------------------------
 # Summary
@@ -156,7 +331,7 @@ capture {report_checks -path_delay max -group_path_count 20 -endpoint_path_count
 set reset_pins [reset_endpoints]
 
 section resets
-foreach port {rst_n presetn} {
+foreach port {rst_n presetn stages} {
   if {![dict exists $reset_pins $port]} {
     puts $report [format "%-8s absent" $port]
     continue
@@ -165,8 +340,8 @@ foreach port {rst_n presetn} {
   set recovery none
   set removal  none
   if {[llength $pins] > 0} {
-    set recovery [slack_or_none [worst_end -path_delay max -from [get_ports $port] -to $pins]]
-    set removal  [slack_or_none [worst_end -path_delay min -from [get_ports $port] -to $pins]]
+    set recovery [slack_or_none [worst_end -path_delay max {*}[reset_from $port] -to $pins]]
+    set removal  [slack_or_none [worst_end -path_delay min {*}[reset_from $port] -to $pins]]
   }
   puts $report [format "%-8s endpoints %6d recovery %6s removal %6s" \
                     $port [llength $pins] $recovery $removal]
@@ -175,7 +350,7 @@ foreach port {rst_n presetn} {
 dict for {port pins} $reset_pins {
   if {[llength $pins] == 0} continue
   section "reset path $port"
-  capture [list report_checks -path_delay max -from [get_ports $port] -to $pins -sort_by_slack \
+  capture [list report_checks -path_delay max {*}[reset_from $port] -to $pins -sort_by_slack \
                -fields {fanout} -format full -digits 0]
 }
 

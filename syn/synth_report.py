@@ -9,7 +9,7 @@ from pathlib import Path
 
 COMMON_SECTIONS = ["counts", "summary", "worst paths", "worst path", "worst path list", "resets",
                    "crossings", "irq"]
-RESET_PORTS = ["rst_n", "presetn"]
+RESET_PORTS = ["rst_n", "presetn", "stages"]
 CROSSINGS = ["clk_to_pclk", "pclk_to_clk"]
 
 # a stage drives at least this many loads to count as high fanout
@@ -227,6 +227,7 @@ def summarize(build_dir):
         "cells": int(field(counts, "cells", "counts")),
         "flops": int(field(counts, "flops", "counts")),
         "macros": int(field(counts, "macros", "counts")),
+        "tree": int(field(counts, "reset_tree_buffers", "counts")),
         "worst_slack": field(summary, "worst_slack", "summary"),
         "tns": field(summary, "tns", "summary"),
         "worst": parse_path(sections["worst path"], "worst path"),
@@ -240,6 +241,7 @@ def summarize(build_dir):
         through = r"offer" if path == "grant_half" else None
         result["paths"][path] = parse_path(sections[section], section, through)
     if kind in ("iq64", "cioq2"):
+        check_distribution(name, result["resets"])
         result["units"] = parse_units(sections["units"])
         for unit in result["units"]:
             if f"unit path {unit}" not in sections:
@@ -252,6 +254,17 @@ def summarize(build_dir):
 # -----------------------------------------------------------------------------
 
 SLACK = rf"(none|{NUMBER})"
+
+
+# In a scheduler build rst_n clears the root of the distribution alone, and
+# the stages reset every other flop of the core.
+def check_distribution(name, resets):
+    core = resets.get("rst_n")
+    stages = resets.get("stages")
+    if core is None or core[0] != 1:
+        raise ReportError(f"{name}: rst_n reaches {core and core[0]} reset pins, not the root alone")
+    if stages is None or stages[0] == 0:
+        raise ReportError(f"{name}: no reset pins behind the stages")
 
 
 def parse_resets(lines):
@@ -339,6 +352,7 @@ def print_build(name, result):
     print(f"  cells         {result['cells']:10d}")
     print(f"  flops         {result['flops']:10d}")
     print(f"  macros        {result['macros']:10d}")
+    print(f"  reset tree    {result['tree']:10d} buffers")
     worst = result["worst"]
     print(f"  worst path    {worst['start']} -> {worst['end']}")
     for port, figures in result["resets"].items():
