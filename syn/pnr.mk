@@ -95,3 +95,114 @@ $(addprefix pnr-sta-,$(PNR_UNITS)): pnr-sta-%:
 	$(call pnr_flow,$*) run RUN_SCRIPT=$(PNR_STA) PNR_REPORT=$(PNR_DIR)/$*/pnr.rpt \
 	  > $(PNR_DIR)/$*/sta.log 2>&1 || { tail -20 $(PNR_DIR)/$*/sta.log; exit 1; }
 	python3 syn/pnr_report.py $(PNR_DIR)/$*
+
+# =============================================================================
+# Reset distribution probe
+# =============================================================================
+
+# Two runs of lps_reset_probe on a die of the full block size, with the
+# leaves of every copy spread over all four edges by fixed pins. reset_probe releases
+# the leaves through lps_reset, and reset_probe_port from the rst_n port as
+# the core did before it. They are not part of make pnr.
+PNR_PROBES          := reset_probe reset_probe_port
+PNR_PROBE_SOURCES   := $(abspath rtl/lps_pkg.sv rtl/lps_reset.sv syn/lps_reset_probe.sv)
+# The die is square. 730 um is the IQ64 estimate. At the CIOQ2 estimate of
+# 900 um the detailed router passed 5 GB at the start of its first pass. At
+# 730 um on two threads it reached 20% of its first pass after 17 min at
+# 5.0 GB, which puts that pass alone at about 85 min.
+PNR_PROBE_EDGE      ?= 730
+PNR_PROBE_CORE      := $(shell expr $(PNR_PROBE_EDGE) - 2)
+PNR_PROBE_FLOOR     := CORE_UTILIZATION= DIE_AREA="0 0 $(PNR_PROBE_EDGE) $(PNR_PROBE_EDGE)" \
+                       CORE_AREA="2 2 $(PNR_PROBE_CORE) $(PNR_PROBE_CORE)" \
+                       IO_CONSTRAINTS=$(abspath syn/reset_probe_pins.tcl)
+
+# The probes get no power grid. On this die the pin access of the detailed
+# router passed 5 GB with the platform grid, and with its M1 and M2 rails
+# alone, against 1.5 GB without a grid. Their PDN script keeps only the
+# global connections and the voltage domain of the platform script.
+PNR_PROBE_PDN       := $(FLOW_HOME)/platforms/asap7/openRoad/pdn/grid_strategy-M1-M2-M5-M6.tcl
+
+$(foreach probe,$(PNR_PROBES),$(eval PNR_SOURCES_$(probe) := $(PNR_PROBE_SOURCES)))
+$(foreach probe,$(PNR_PROBES),$(eval PNR_TOP_$(probe) := lps_$(probe)))
+# Without a grid the IR drop analysis of the final report fails its
+# connectivity check (PSM-0069), so it is switched off for the probes.
+PNR_PROBE_NO_IR     := PWR_NETS_VOLTAGES= GND_NETS_VOLTAGES=
+
+$(foreach probe,$(PNR_PROBES),$(eval PNR_ARGS_$(probe) = $(PNR_PROBE_FLOOR) $(PNR_PROBE_NO_IR) \
+                                      PDN_TCL=$$(PNR_DIR)/$(probe)/pdn.tcl))
+
+.PHONY: pnr-probes pnr-probes-report $(addprefix pnr-,$(PNR_PROBES)) \
+        $(addprefix pnr-sta-,$(PNR_PROBES))
+
+pnr-probes:
+	@status=0; \
+	for probe in $(PNR_PROBES); do \
+	  $(MAKE) --no-print-directory pnr-$$probe || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-probes-report && exit $$status
+
+pnr-probes-report:
+	python3 syn/pnr_report.py $(addprefix $(PNR_DIR)/,$(PNR_PROBES))
+
+# same steps as a unit
+$(addprefix pnr-,$(PNR_PROBES)): pnr-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*
+	cat syn/asap7.cfg syn/pnr.cfg > $(PNR_DIR)/$*/config.mk
+	sed -n '1,/^set_voltage_domain/p' $(PNR_PROBE_PDN) > $(PNR_DIR)/$*/pdn.tcl
+	$(call pnr_flow,$*,/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt) finish \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
+	$(MAKE) pnr-sta-$*
+
+$(addprefix pnr-sta-,$(PNR_PROBES)): pnr-sta-%:
+	rm -f $(PNR_DIR)/$*/pnr.rpt
+	$(call pnr_flow,$*) run RUN_SCRIPT=$(PNR_STA) PNR_REPORT=$(PNR_DIR)/$*/pnr.rpt \
+	  > $(PNR_DIR)/$*/sta.log 2>&1 || { tail -20 $(PNR_DIR)/$*/sta.log; exit 1; }
+	python3 syn/pnr_report.py $(PNR_DIR)/$*
+
+# -----------------------------------------------------------------------------
+# Probes to global routing
+# -----------------------------------------------------------------------------
+
+# The detailed router of reset_probe covered less than half of its first pass
+# in 30 min, so these targets stop after global routing and time the probe on
+# parasitics estimated from the global routes. They run in folders of their
+# own, which a routed probe run does not remove. PNR_DIR is set per target, so
+# pnr_flow and PNR_ARGS follow it.
+PNR_GRT_DIR         := $(PNR_DIR)/grt
+PNR_PROBE_TREES     := $(abspath syn/reset_probe_trees.tcl)
+
+.PHONY: pnr-grt-probes pnr-grt-probes-report $(addprefix pnr-grt-,$(PNR_PROBES))
+
+pnr-grt-probes:
+	@status=0; \
+	for probe in $(PNR_PROBES); do \
+	  $(MAKE) --no-print-directory pnr-grt-$$probe || status=1; \
+	done; \
+	$(MAKE) --no-print-directory pnr-grt-probes-report && exit $$status
+
+pnr-grt-probes-report:
+	python3 syn/pnr_report.py --grt $(addprefix $(PNR_GRT_DIR)/,$(PNR_PROBES))
+	@for probe in $(PNR_PROBES); do \
+	  echo "$$probe reset trees"; \
+	  cat $(PNR_GRT_DIR)/$$probe/trees_grt.rpt || exit 1; \
+	done
+
+$(addprefix pnr-grt-,$(PNR_PROBES)): PNR_DIR := $(PNR_GRT_DIR)
+$(addprefix pnr-grt-,$(PNR_PROBES)): pnr-grt-%:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*
+	cat syn/asap7.cfg syn/pnr.cfg > $(PNR_DIR)/$*/config.mk
+	sed -n '1,/^set_voltage_domain/p' $(PNR_PROBE_PDN) > $(PNR_DIR)/$*/pdn.tcl
+	$(call pnr_flow,$*,/usr/bin/time -v -o $(PNR_DIR)/$*/time.txt) grt \
+	  > $(PNR_DIR)/$*/flow.log 2>&1 || { tail -30 $(PNR_DIR)/$*/flow.log; exit 1; }
+	$(call pnr_flow,$*) run RUN_SCRIPT=$(PNR_STA) PNR_STAGE=grt \
+	  PNR_REPORT=$(PNR_DIR)/$*/pnr_grt.rpt \
+	  > $(PNR_DIR)/$*/sta.log 2>&1 || { tail -20 $(PNR_DIR)/$*/sta.log; exit 1; }
+	$(call pnr_flow,$*) run RUN_SCRIPT=$(PNR_PROBE_TREES) \
+	  PNR_REPORT=$(PNR_DIR)/$*/trees_grt.rpt \
+	  > $(PNR_DIR)/$*/trees.log 2>&1 || { tail -20 $(PNR_DIR)/$*/trees.log; exit 1; }
+	python3 syn/pnr_report.py --grt $(PNR_DIR)/$*
+	cat $(PNR_DIR)/$*/trees_grt.rpt

@@ -12,7 +12,7 @@ SECTIONS = ["counts", "routing", "constraints"] + [
     f"{kind} {corner}" for kind in ("corner", "resets", "crossings", "irq") for corner in CORNERS]
 NUMBER = r"(-?\d+(?:\.\d+)?(?:e[+-]?\d+)?)"
 SLACK = rf"(none|{NUMBER})"
-RESET_PORTS = ["rst_n", "presetn"]
+RESET_PORTS = ["rst_n", "presetn", "stages"]
 CROSSINGS = ["clk_to_pclk", "pclk_to_clk"]
 
 # STA gives this slack when a corner has no path of a kind
@@ -135,6 +135,17 @@ def drc_count(path):
     return sum(1 for line in path.read_text().splitlines() if line.startswith("violation type"))
 
 
+# total overflow of the last congestion report of the global router
+def overflow(path):
+    if not path.is_file():
+        raise ReportError(f"{path}: missing log")
+    totals = re.findall(r"^Total\s+\d+\s+\d+\s+[\d.]+%\s+\d+\s*/\s*\d+\s*/\s*(\d+)\s*$",
+                        path.read_text(), re.MULTILINE)
+    if not totals:
+        raise ReportError(f"{path}: no congestion report")
+    return int(totals[-1])
+
+
 def flow_usage(path):
     if not path.is_file():
         raise ReportError(f"{path}: missing report")
@@ -152,9 +163,9 @@ def flow_usage(path):
     return seconds, int(memory.group(1)) / 1024 / 1024
 
 
-def read_run(folder):
+def read_run(folder, grt=False):
     name = folder.name
-    report = folder / "pnr.rpt"
+    report = folder / ("pnr_grt.rpt" if grt else "pnr.rpt")
     sections = read_sections(report)
     run = {"name": name}
 
@@ -165,6 +176,9 @@ def read_run(folder):
     routing = fields(report, sections, "routing")
     run["unrouted"] = int(need(report, routing, "unrouted", "routing"))
     run["nets"] = int(need(report, routing, "nets", "routing"))
+    if grt:
+        # No net has a wire before detailed routing.
+        run["unrouted"] = None
 
     run["constraints"] = constraint_problems(report, sections)
 
@@ -180,7 +194,11 @@ def read_run(folder):
         run[f"{corner}_crossings"] = crossings(report, sections, corner)
         run[f"{corner}_irq"] = irq(report, sections, corner)
 
-    run["drc"] = drc_count(folder / "reports" / "asap7" / name / "base" / "5_route_drc.rpt")
+    if grt:
+        run["drc"] = None
+        run["overflow"] = overflow(folder / "logs" / "asap7" / name / "base" / "5_1_grt.log")
+    else:
+        run["drc"] = drc_count(folder / "reports" / "asap7" / name / "base" / "5_route_drc.rpt")
     run["seconds"], run["memory"] = flow_usage(folder / "time.txt")
     return run
 
@@ -190,12 +208,29 @@ def read_run(folder):
 # -----------------------------------------------------------------------------
 
 
+# The registered probe releases its leaves through the stages, rst_n clearing
+# the root alone, and the port probe from rst_n with no stage.
+def distribution_misses(run, corner):
+    resets = run[f"{corner}_resets"]
+    core = resets.get("rst_n")
+    stages = resets.get("stages")
+    core_pins = core[0] if core else 0
+    stage_pins = stages[0] if stages else 0
+    if run["name"] == "reset_probe" and (core_pins != 1 or stage_pins == 0):
+        return [f"{corner} rst_n reaches {core_pins} pins and the stages {stage_pins}"]
+    if run["name"] != "reset_probe" and stage_pins:
+        return [f"{corner} {stage_pins} reset pins behind a flop"]
+    return []
+
+
 def misses(run):
     found = []
     if run["unrouted"]:
         found.append(f"{run['unrouted']} unrouted nets")
     if run["drc"]:
         found.append(f"{run['drc']} DRC violations")
+    if run.get("overflow"):
+        found.append(f"global routing overflow {run['overflow']}")
     for corner in CORNERS:
         for check in ["setup", "hold"]:
             if run[f"{corner}_{check}"] < 0:
@@ -209,6 +244,7 @@ def misses(run):
         for name, slack in (run[f"{corner}_crossings"] or {}).items():
             if slack < 0:
                 found.append(f"{corner} {name} crossing slack {slack:.1f} ps")
+        found += distribution_misses(run, corner)
         if run[f"{corner}_irq"] is not None:
             clock, setup, hold = run[f"{corner}_irq"]
             if clock != "pclk":
@@ -249,28 +285,47 @@ def duration(seconds):
     return f"{minutes // 60}h{minutes % 60:02d}"
 
 
+def print_grt_table(runs):
+    header = ("Unit", "Cells", "Macros", "Time", "Peak GB", "Overflow",
+              "WC setup", "WC hold", "BC setup", "BC hold")
+    print("{:<16} {:>7} {:>6} {:>5} {:>7} {:>8} {:>8} {:>8} {:>8} {:>8}".format(*header))
+    for run in runs:
+        print("{:<16} {:>7} {:>6} {:>5} {:>7.1f} {:>8} {:>8.1f} {:>8.1f} {:>8.1f} {:>8.1f}".format(
+            run["name"], run["cells"], run["macros"], duration(run["seconds"]), run["memory"],
+            run["overflow"], run["WC_setup"], run["WC_hold"], run["BC_setup"], run["BC_hold"]))
+    print("Global routing only: no detailed routing, so no unrouted or DRC figures. "
+          "Slacks use parasitics estimated from the global routes.")
+
+
 def main():
-    if len(sys.argv) < 2:
-        print("usage: pnr_report.py RUN_FOLDER...", file=sys.stderr)
+    arguments = sys.argv[1:]
+    grt = bool(arguments) and arguments[0] == "--grt"
+    if grt:
+        arguments = arguments[1:]
+    if not arguments:
+        print("usage: pnr_report.py [--grt] RUN_FOLDER...", file=sys.stderr)
         return 2
 
     # Every run is read, so that one missing report does not hide another.
     runs = []
     errors = []
-    for folder in sys.argv[1:]:
+    for folder in arguments:
         try:
-            runs.append(read_run(Path(folder)))
+            runs.append(read_run(Path(folder), grt))
         except ReportError as error:
             errors.append(str(error))
 
-    header = ("Unit", "Cells", "Macros", "Time", "Peak GB", "Unrouted", "DRC",
-              "WC setup", "WC hold", "BC setup", "BC hold")
-    print("{:<14} {:>7} {:>6} {:>5} {:>7} {:>8} {:>5} {:>8} {:>8} {:>8} {:>8}".format(*header))
-    for run in runs:
-        print("{:<14} {:>7} {:>6} {:>5} {:>7.1f} {:>8} {:>5} {:>8.1f} {:>8.1f} {:>8.1f} {:>8.1f}".format(
-            run["name"], run["cells"], run["macros"], duration(run["seconds"]), run["memory"],
-            run["unrouted"], run["drc"], run["WC_setup"], run["WC_hold"], run["BC_setup"],
-            run["BC_hold"]))
+    if grt:
+        print_grt_table(runs)
+    else:
+        header = ("Unit", "Cells", "Macros", "Time", "Peak GB", "Unrouted", "DRC",
+                  "WC setup", "WC hold", "BC setup", "BC hold")
+        print("{:<14} {:>7} {:>6} {:>5} {:>7} {:>8} {:>5} {:>8} {:>8} {:>8} {:>8}".format(*header))
+        for run in runs:
+            print("{:<14} {:>7} {:>6} {:>5} {:>7.1f} {:>8} {:>5} {:>8.1f} {:>8.1f} {:>8.1f} {:>8.1f}".format(
+                run["name"], run["cells"], run["macros"], duration(run["seconds"]), run["memory"],
+                run["unrouted"], run["drc"], run["WC_setup"], run["WC_hold"], run["BC_setup"],
+                run["BC_hold"]))
     for run in runs:
         print(run["name"])
         print_checks(run)

@@ -3,7 +3,14 @@
 # =============================================================================
 
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+
+# PNR_STAGE=grt times the global-routing database instead of the final one
+set stage [expr {[info exists ::env(PNR_STAGE)] ? $::env(PNR_STAGE) : "final"}]
+switch -- $stage {
+  final   { load_design 6_final.odb 6_final.sdc }
+  grt     { load_design 5_1_grt.odb 5_1_grt.sdc }
+  default { error "pnr_sta: unknown PNR_STAGE $stage" }
+}
 
 set report [open $::env(PNR_REPORT) w]
 set block  [ord::get_db_block]
@@ -33,19 +40,48 @@ proc slack_or_none {found} {
   expr {[llength $found] ? [lindex $found 0] : "none"}
 }
 
-# asynchronous set and reset pins reached from each reset port
+# paths of a reset port start at the port, those of the stages anywhere
+proc reset_from {port} {
+  if {$port eq "stages"} {
+    return {}
+  }
+  return [list -from [get_ports $port]]
+}
+
+# asynchronous set and reset pins reached from each reset port, and the
+# pins reset from inside the design
 proc reset_endpoints {} {
   foreach pin [all_registers -async_pins] {
     set async([get_full_name $pin]) 1
   }
+
+  # tied-off pins, through every level of the hierarchy
+  foreach cell [get_cells -hierarchical -filter "ref_name =~ TIE*" *] {
+    foreach pin [get_pins -of_objects $cell -filter "direction==output"] {
+      set net [$pin net]
+      if {$net eq "NULL"} continue
+      set it [[$net highest_connected_net] connected_pin_iterator]
+      while {[$it has_next]} {
+        unset -nocomplain async([get_full_name [$it next]])
+      }
+      $it finish
+    }
+  }
   set found [dict create]
   foreach port {rst_n presetn} {
     if {[llength [get_ports -quiet $port]] == 0} continue
-    dict set found $port [lmap pin [get_fanout -from [get_ports $port] -flat -endpoints_only] {
+    dict set found $port [lmap pin [get_fanout {*}[reset_from $port] -flat -endpoints_only] {
       if {![info exists async([get_full_name $pin])]} continue
+      unset async([get_full_name $pin])
       set pin
     }]
   }
+
+  # The pins left are cleared by a flop of the registered distribution.
+  dict set found stages [lmap pin [all_registers -async_pins] {
+    if {![info exists async([get_full_name $pin])]} continue
+    set pin
+  }]
   return $found
 }
 
@@ -54,12 +90,17 @@ proc reset_endpoints {} {
 # -----------------------------------------------------------------------------
 
 # The flow extracts the routed design at finish. A missing SPEF would leave
-# the timing on placement estimates, so it stops the report.
-set spef $::env(RESULTS_DIR)/6_final.spef
-if {![file exists $spef]} {
-  error "pnr_sta: no $spef"
+# the timing on placement estimates, so it stops the report. Before detailed
+# routing no net has a wire, so the unrouted line then counts every net.
+if {$stage eq "grt"} {
+  estimate_parasitics -global_routing
+} else {
+  set spef $::env(RESULTS_DIR)/6_final.spef
+  if {![file exists $spef]} {
+    error "pnr_sta: no $spef"
+  }
+  read_spef $spef
 }
-read_spef $spef
 set_propagated_clock [all_clocks]
 
 # -----------------------------------------------------------------------------
@@ -150,7 +191,7 @@ if {[llength [get_clocks -quiet pclk]] > 0} {
 
 foreach corner $::env(CORNERS) {
   section "resets $corner"
-  foreach port {rst_n presetn} {
+  foreach port {rst_n presetn stages} {
     if {![dict exists $reset_pins $port]} {
       puts $report [format "%-8s absent" $port]
       continue
@@ -160,9 +201,9 @@ foreach corner $::env(CORNERS) {
     set removal  none
     if {[llength $pins] > 0} {
       set recovery [slack_or_none [worst_end -corner $corner -path_delay max \
-                                     -from [get_ports $port] -to $pins]]
+                                     {*}[reset_from $port] -to $pins]]
       set removal  [slack_or_none [worst_end -corner $corner -path_delay min \
-                                     -from [get_ports $port] -to $pins]]
+                                     {*}[reset_from $port] -to $pins]]
     }
     puts $report [format "%-8s endpoints %6d recovery %8s removal %8s" \
                       $port [llength $pins] $recovery $removal]
@@ -197,7 +238,7 @@ foreach corner $::env(CORNERS) {
     if {[llength $pins] == 0} continue
     section "reset path $corner $port"
     puts $report [string trimright [captured {report_checks -path_delay max -corner $corner \
-      -from [get_ports $port] -to $pins -sort_by_slack -fields {fanout cap slew} -digits 1}]]
+      {*}[reset_from $port] -to $pins -sort_by_slack -fields {fanout cap slew} -digits 1}]]
   }
   foreach {name clocks} $crossings {
     lassign $clocks from to
