@@ -341,8 +341,8 @@ The cases found after the first landing are listed in the following table.
        recovery and removal are checked in synthesis and at both layout
        corners.
      - ``make synth`` and ``make pnr`` (``syn/README.rst``, sections 4.2, 6
-       and 9.6). The full-size tree is not laid out, see the known issues of the
-       README.
+       and 9.6). The full-size distribution is not laid out, see the known
+       issues of the README.
    * - 36
      - ``pclk`` was timed at 100 MHz although it may be faster than
        ``clk``, ``irq`` was timed against ``clk`` and so not at all, and no
@@ -353,6 +353,71 @@ The cases found after the first landing are listed in the following table.
        period of its capturing clock.
      - ``make pnr-csr_iq8`` and ``make synth`` (sections
        ``crossings`` and ``irq`` of their reports).
+   * - 37
+     - The release of ``rst_n`` reached every flop of a 64-port build
+       through one tree from the port. With buffered lines of about 1 ps
+       per um at WC and a die edge of about 730 um (IQ64) to 900 um
+       (CIOQ2), that tree is estimated 0.3 to 0.5 ns longer than one
+       ``clk`` cycle, so the units could leave reset in different cycles.
+     - High
+     - ``rst_n`` clears one root flop, which clears one copy per unit
+       instance, and each copy resets its unit (``lps_reset``). Every unit
+       leaves reset at the second ``clk`` edge after the release, which
+       starts phase 0 of slot 0 (sections 2.2 and 3.1).
+     - The ``stages`` line of the reset checks of ``make synth``, the
+       layout probes of ``make pnr-grt-probes`` after global routing
+       (``syn/README.rst``, section 9.9), and cases
+       ``reset_release_p8``, ``reset_release_c8`` and
+       ``sys_core_reset_cioq8``.
+   * - 38
+     - ``slot_start`` was formed from the phase alone, which is 0 while the
+       core is in reset, so it was high in every cycle of the reset and in
+       the two cycles between the release of ``rst_n`` and phase 0 of
+       slot 0.
+     - Medium
+     - ``slot_start`` is low while the core reset is low (section 12.2).
+     - The reset output check of the top-level and system testbenches,
+       and the ``slot_start`` check of ``make gls-xcheck``.
+   * - 39
+     - The reset endpoints of the stages in the timing summaries counted
+       the tied-off set pins of every reset flop.
+     - Low
+     - Pins on the net of a tie cell are left out of the endpoints.
+     - The ``stages`` line of ``make synth`` and ``make pnr-grt-probes``.
+   * - 40
+     - The card's phase 0 is the cycle in which its own ``rst_n`` is
+       released, while the scheduler's now comes two cycles after its
+       ``rst_n``. A system that releases both in one cycle delivers grant
+       words in card phase 2 unless its link adds six cycles.
+     - Low
+     - Section 3.1 of the card specification states the offset and how a
+       card runs in the scheduler's phases.
+     - The system testbench, which releases each card in phase 0 of a
+       scheduler slot (cases ``sys_*``).
+   * - 41
+     - The reset-domain check of ``make elab`` follows a reset through any
+       chain of reset flops, so a stage clocked by ``pclk`` or loading data
+       other than 1 would pass it.
+     - Low
+     - None. The check is structural and looks only at reset domains. The
+       two stages are one module (``lps_reset``). Its assertions compare
+       the copies at every ``clk`` edge and check the order of the two
+       stages, and ``make gls-reset`` checks the connections of the
+       netlist.
+     - Not covered by a check of its own.
+   * - 42
+     - A reset pulse between two ``pclk`` edges, of ``rst_n`` shorter than
+       four ``clk`` cycles while a request waits for the core or of
+       ``presetn`` shorter than a ``pclk`` cycle, failed assertions of
+       ``lps_csr``. The outcome was as specified. Verilator tests
+       ``disable iff`` only at the clock, so the attempts that spanned the
+       pulse were not ended.
+     - Low
+     - The assertion blocks of ``lps_csr`` and ``lps_itm_csr`` hold each
+       pulse in a flop until the next ``pclk`` edge and add it to every
+       ``disable iff``. Section 2.2 states that neither reset pulse needs
+       to span an edge of its clock.
+     - Cases ``reset_width_*``.
 
 5. Review of the CIOQ2 Changes
 ==============================

@@ -109,7 +109,7 @@ The make targets are listed in the following table. `synth`, `pnr`, `gls`,
 | `model` | The Murphi models of the control link, the image pipeline and the card side of the link (needs Rumur, `apt-get install rumur`) |
 | `synth` | ASAP7 synthesis through the OpenROAD flow and slow-corner timing of the scheduler builds (see `syn/README.rst`) |
 | `synth-itm` | The same for the two ITM builds |
-| `gls` | Pin check of the fake-macro models, synthesis of the iq8 configuration with its RAMs as ASAP7 fake macros, the check from X after reset in Icarus, and the iq8 cases on the netlist in Verilator (`dv/gls/README.rst`) |
+| `gls` | Pin check of the fake-macro models, synthesis of the iq8 configuration with its RAMs as ASAP7 fake macros, the check of its reset distribution, the check from X after reset in Icarus, and the iq8 cases on the netlist in Verilator (`dv/gls/README.rst`) |
 | `pnr` | Layout of the units through the OpenROAD flow at the slow and fast corners, and a summary of every run (`syn/README.rst`) |
 
 `.ci/run` installs what is missing (g++, make, Python, ccache and flock from
@@ -212,9 +212,9 @@ The coverage and proof figures below were measured by `make coverage` and
 
 | Figure | Target | Measured |
 |---|---|---|
-| RTL lines, iq8 and cioq8 cases and unit testbenches, 166 lines excluded with reasons | 90% | 99.9% (1,316 of 1,317), 99.7% (1,313) counting only what changed after reset |
-| RTL branches, same runs, 14 branches excluded | 90% | 99.5% (392 of 394), 99.5% after reset |
-| Cover points of the test plan | every point | 40 of 40 |
+| RTL lines, iq8 and cioq8 cases and unit testbenches, 172 lines excluded with reasons | 90% | 99.9% (1,334 of 1,335), 99.7% (1,331) counting only what changed after reset |
+| RTL branches, same runs, 18 branches excluded | 90% | 99.8% (409 of 410), 99.8% after reset |
+| Cover points of the test plan | every point | 41 of 41 |
 | One-to-one matching, 1 and 2 engines | proved | k-induction, depth 12 cycles |
 | Count safety, 1 and 2 engines | proved | k-induction, depth 12 cycles |
 | Service bound, 16 matchings, 1 engine | proved | k-induction, depth 20 cycles, from a diagonal-grant lemma proved at depth 12 |
@@ -228,22 +228,23 @@ The implementation figures below were measured on the shipped builds at
 |---|---|---|
 | Flops per matching engine | Yosys `stat` of `lps_match` at 64 ports | 19,201 |
 | Verilator lint, C++ size and conversion time | `make lint` | 45 to 65 MB, 30 to 50 s per build |
-| IQ64 cells, flops and macros, RTL of commit 7646be7 | `make synth-iq64` | 1,554,931 cells, 123,240 flops, 113 macros |
+| IQ64 cells, flops and macros, RTL of commit 3bee30f | `make synth-iq64` | 1,573,051 cells, 123,311 flops, 113 macros |
 | IQ64 worst setup slack, slow corner, before placement | `make synth-iq64` | 695 ps, total negative slack 0 |
-| IQ64 worst hold or removal slack, ideal clocks and unbuffered resets, before placement | `make synth-iq64` | -61 ps (removal) |
-| CIOQ2 cells, flops and macros, RTL of commit 7646be7 | `make synth-cioq2` | 2,509,394 cells, 167,446 flops, 132 macros |
+| IQ64 worst hold or removal slack, ideal clocks and unbuffered reset ports, before placement | `make synth-iq64` | -46 ps (removal at the reset ports) |
+| CIOQ2 cells, flops and macros, RTL of commit 3bee30f | `make synth-cioq2` | 2,520,702 cells, 167,519 flops, 132 macros |
 | CIOQ2 worst setup slack, slow corner, before placement | `make synth-cioq2` | 695 ps, total negative slack 0 |
-| CIOQ2 worst hold or removal slack, ideal clocks and unbuffered resets, before placement | `make synth-cioq2` | -61 ps (removal) |
-| Recovery of `rst_n` and `presetn` at every reset pin, port delay against an unbuffered net, both builds | `make synth-iq64`, `make synth-cioq2` | 1,391 ps and 1,366 ps |
-| Paths between `clk` and `pclk` (500 MHz), bounded by one capturing period, both builds | `make synth-iq64`, `make synth-cioq2` | at least 1,391 ps |
+| CIOQ2 worst hold or removal slack, ideal clocks and unbuffered reset ports, before placement | `make synth-cioq2` | -46 ps (removal at the reset ports) |
+| Recovery of `rst_n` at the root of the reset distribution and of `presetn` at its 49 pins, port delay against an unbuffered net, both builds | `make synth-iq64`, `make synth-cioq2` | 1,424 ps and 1,366 ps |
+| Recovery and removal of the reset stages (root to copies, copies to 91,186 reset pins in IQ64 and 130,786 in CIOQ2) through ideal buffer trees of 16 loads, before placement | `make synth-iq64`, `make synth-cioq2` | 1,648 ps and 25 ps in both |
+| Paths between `clk` and `pclk` (500 MHz), bounded by one capturing period, both builds | `make synth-iq64`, `make synth-cioq2` | at least 1,347 ps |
 | Units laid out at the WC and BC corners, every net routed, no DRC violation, no negative setup, hold, recovery or removal slack, minimum port delay 32 ps, `pclk` at 500 MHz | `make pnr-NAME` | 11 runs on the RTL of commit 7646be7: `link_rx` and `voq_bank` (its fakeregfile_128x64 placed and routed) at full size, `align_iq8` (two fakeregfile_64x64 and one fakeram7_128x64), `grant_tx_cioq8`, `credit_iq8`, `req_iq8`, `req_cioq8`, `match_iq8`, `match_cioq8`, `csr_iq8` and `voq_image_iq8` (56,314 cells, twelve fakeregfile_128x64, 19.0 GB peak) at 8 ports. Smallest setup slack 46 ps (`req_cioq8`, WC), smallest hold slack 5 ps (`align_iq8`, BC), smallest `rst_n` recovery 770 ps (`csr_iq8`, WC) |
 | CIOQ2 lps_credit alone, worst setup slack with 625 ps of input delay | `make synth-credit_cioq2` | 453 ps, 337,644 cells |
 | Full grant and accept iteration of 64 x 64 ports | `make synth-slice`, slow corner, before placement | 1,327 ps against 2,083 ps, grant half 794 ps |
 | iq8 netlist with its RAMs as 15 ASAP7 fake macros, current RTL | `make gls-synth` | 86,800 cells |
-| Reset distribution of the iq8 netlist: `rst_n` loads only the root, the root only the copies, each unit behind one copy | `make gls-reset` | 1 root and 14 copies (the flopless IQ credit unit loses its copy) |
+| Reset distribution of the iq8 netlist, with `rst_n` loading only the root, the root only the copies and each unit behind one copy | `make gls-reset` | 1 root and 14 copies (the flopless IQ credit unit loses its copy) |
 | Control outputs of the iq8 netlist after reset from X, Icarus, with the fake-macro models | `make gls-xcheck` | every one known, and `slot_start`, `tx_valid` and the `xbar_cfg` valid bits as the specification gives them in reset and in 1,200 `clk` and 240 `pclk` cycles after the release |
 | iq8 cases on the netlist in Verilator, compared slot by slot with the reference model | `make gls-cases` | 59 of 59 pass |
-| Whole `make gls` from an empty build folder | `make gls` | 12 min 12 s wall at a machine load of 7 to 10, 2.2 GB peak |
+| `make gls` from an empty build folder, before `gls-reset` was part of it | `make gls` | 12 min 12 s wall at a machine load of 7 to 10, 2.2 GB peak |
 
 ## Verification
 
@@ -252,7 +253,7 @@ The verification items are listed in the following table.
 | Item | Where | State |
 |---|---|---|
 | Reference model, written from the specification only | `dv/model` | Runs in every top-level case, self-test in `test-model` |
-| Top-level testbench with line cards, links with delay and error injection, crossbar, egress buffers, credit check, and a register model that predicts every APB read, CREDIT and PORT_STATUS included during traffic | `dv/tb`, `dv/tests/cases` | 114 cases on four builds (58 iq8, 48 cioq8, 5 iq64, 3 cioq2), no known failures |
+| Top-level testbench with line cards, links with delay and error injection, crossbar, egress buffers, credit check, and a register model that predicts every APB read, CREDIT and PORT_STATUS included during traffic | `dv/tb`, `dv/tests/cases` | 116 cases on four builds (59 iq8, 49 cioq8, 5 iq64, 3 cioq2), no known failures |
 | Protocol models of the control link and the image pipeline | `dv/protocol` | `make model`, outside CI. Their counterexamples are cases |
 | VOQ image unit testbench with its own model | `dv/unit/voq_image` | In `make test` |
 | Register block and link receiver unit testbenches | `dv/unit/csr` | In `make test` |
@@ -261,8 +262,8 @@ The verification items are listed in the following table.
 | Formal proofs of request and match at 4 ports and 2 classes, with one and two engines | `dv/formal` | In `make formal` |
 | Line, branch and cover-point coverage | `dv/coverage` | In `make coverage` |
 | Simulation models of the ASAP7 fake macros, checked against the pins of their LEF and Liberty views, and the RAM wrapper unit test run on them | `dv/gls/macros` | Pin check in `make gls`. Unit test `test-unit-ram-macros` in `make test` |
-| Gate-level checks of the iq8 netlist with its RAMs as fake macros | `dv/gls` | `make gls`, outside CI. On the current RTL the check from X in Icarus passes, and all 58 iq8 cases pass on the netlist in Verilator |
-| Mutant table of 30 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 26 killed, 4 proved equivalent by eqy, none waived. Rows M28 and M37 of `lps_csr` and M79 of `lps_itm_csr`, whose lines are gone, were replaced by the drawn rows M88 to M90 (`dv/mutants/README.rst`). The table also holds the 30 ITM rows |
+| Gate-level checks of the iq8 netlist with its RAMs as fake macros | `dv/gls` | `make gls`, outside CI. On the current RTL the check from X in Icarus passes, and all 59 iq8 cases pass on the netlist in Verilator |
+| Mutant table of 32 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 28 killed, 4 proved equivalent by eqy, none waived. Rows M28 and M37 of `lps_csr` and M79 of `lps_itm_csr`, whose lines are gone, were replaced by the drawn rows M88 to M90. Rows M91 and M92 of the core reset distribution `lps_reset` were drawn later and are killed by `reset_release_p8` (`dv/mutants/README.rst`). The table also holds the 30 ITM rows |
 
 ## Known issues
 
@@ -271,9 +272,9 @@ loss, duplication or corruption of cells or a hang.
 
 | Item | Reason |
 |---|---|
-| The 64-port builds are timed before placement only | They are far above the size that the layout flow takes in one run, so `make pnr` lays out the units at full size or at 8 ports (`syn/README.rst`). The worst hold or removal slack of `make synth` (-61 ps, removal) uses ideal clocks and unbuffered resets and is signed off in the unit layouts |
-| `make pnr` has not run through its whole list in one run | Every unit of the list has a passing layout of its own on the current RTL with the reset, crossing and `irq` constraints (`make pnr-NAME`), but the attempts at one run were stopped for machine time, the last to give its memory to `voq_image_iq8`, whose router takes 19 GB. `credit_cioq8` did not finish detailed routing in two attempts on earlier RTL and is left out of the list. The full-size `align` and `grant_tx` did not route and are laid out at 8 ports. The figures are in `syn/README.rst`, section 9 |
-| The release of `rst_n` at full size is estimated to miss one `clk` cycle, and no registered reset distribution is built | Every flop of the core is reset by the `rst_n` port directly. In the unit layouts the tree from the port meets recovery with at least 770 ps at WC (`csr_iq8`, `make pnr-csr_iq8`), but the 64-port builds are not laid out. The estimate takes about 1 ps per um for the flow's buffered lines at WC, from a trial layout of flops placed up to 990 um from a port (not a make target), and die edges of about 730 um (IQ64) and 900 um (CIOQ2), scaled from the cell area of `csr_iq8`. The tree from the port is then 0.3 to 0.5 ns short of the 1,391 ps of recovery slack that `make synth-iq64` finds without a tree. Synthesis times the port delay against every flop without a tree (`syn/README.rst`, section 4.2) |
+| The 64-port builds are timed before placement only | They are far above the size that the layout flow takes in one run, so `make pnr` lays out the units at full size or at 8 ports (`syn/README.rst`). The worst hold or removal slack of `make synth` (-46 ps, removal at the reset ports) uses ideal clocks and unbuffered port nets and is signed off in the unit layouts |
+| `make pnr` has not run through its whole list in one run | The last run completed ten of the eleven units with the release rule met and was stopped in the detailed routing of `voq_image_iq8`, whose router takes 19 GB. `voq_image_iq8` has a passing run of its own on the same unit RTL (`make pnr-voq_image_iq8`). `credit_cioq8` did not finish detailed routing in two attempts on earlier RTL and is left out of the list. The full-size `align` and `grant_tx` did not route and are laid out at 8 ports. The figures are in `syn/README.rst`, section 9 |
+| The registered reset distribution is not laid out at full size or routed | Before placement every stage meets one `clk` cycle through ideal trees of 16 loads (1,648 ps recovery, `make synth-iq64`, `make synth-cioq2`). The layout probe of 72 copies with leaves round a 730 um die meets recovery after global routing with 621.2 ps at WC at its worst stage, against 23.5 ps for the same leaves reset from the port (`make pnr-grt-probes`). The routed probes did not finish in two attempts (`syn/README.rst`, section 9.9). The unit layouts time each unit's reset as a port with a 625 ps input delay |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
 | The gate-level case runs on the iq8 netlist only | cioq8 and the 64-port builds have not been run on a netlist, and both netlist simulations use zero delays (`dv/gls/README.rst`) |
 
@@ -376,8 +377,8 @@ drop counted by its card, and in cioq8 every credit came back. In
 exactly the cells of grants that departed before each reset found no
 configuration and every other cell crossed. Uniform traffic with mixed
 sizes gave 0.817 cells per slot and output on cioq8 (`sys_uniform90_mix_cioq8`).
-The ITM coverage of `make coverage` (`coverage-itm`) reached 99.5% of the
-lines (1,508 of 1,516) and 100% of the branches (532) of the ITM RTL, with
+The ITM coverage of `make coverage` (`coverage-itm`) reached 99.8% of the
+lines (1,523 of 1,526) and 100% of the branches (544) of the ITM RTL, with
 45 of 45 cover points hit.
 
 ## ITM verification
