@@ -1352,7 +1352,6 @@ constexpr uint32_t kVersionMinor    = 0;
 constexpr uint32_t kIrqBits         = 0x7;
 constexpr uint32_t kImageValid      = 0x80000000u;
 constexpr uint32_t kImageSelectBits = 0x0000FF3Fu;
-constexpr uint32_t kStatusLinkBits  = 0x3F7F0000u;  // r and delay
 
 uint32_t lane_mask(uint32_t strobe) {
   uint32_t lanes = 0;
@@ -1549,11 +1548,8 @@ RegisterValue Registers::value(uint32_t address, const ModelConfig& cfg, const M
   } else if (offset == PORT_REG_QUANTUM) {
     read.value = quantum_bits(cfg, port);
   } else if (offset == PORT_REG_STATUS) {
+    // r and delay are given in every state, 0 until the first echo
     read.value = model.port_status_read(port);
-    if ((read.value & 7) != LINK_UP) {
-      read.mask &= ~kStatusLinkBits;
-      read.value &= ~kStatusLinkBits;
-    }
   } else if (offset == PORT_REG_CREDIT) {
     read.value = model.credit_read(port);
   } else {

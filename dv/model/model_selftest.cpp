@@ -1129,6 +1129,23 @@ void test_registers() {
   check(bench.model.link_state(1) == kUp && bench.model.credit_read(1) == 0 &&
             (bench.model.port_status_read(1) & 0xF00) == 0 && (bench.model.port_status_read(1) & 7) == kUp,
         "IQ64 reads CREDIT and the audit field as zero");
+
+  // r and delay outside LINK_UP: 0 before the first echo, the r of an echo
+  // out of range with no delay
+  Registers iq_regs(8, 1);
+  ModelConfig short_r = config(8, 1);
+  short_r.rtt_max = 16;
+  Bench rtt_bench(short_r);
+  rtt_bench.attach(1, 8);
+  rtt_bench.attach(2, 20);
+  rtt_bench.run_until(200);
+  const RegisterValue silent = iq_regs.value(REG_PORT_BASE + 3 * REG_PORT_SIZE + PORT_REG_STATUS, short_r, rtt_bench.model);
+  const RegisterValue above = iq_regs.value(REG_PORT_BASE + 2 * REG_PORT_SIZE + PORT_REG_STATUS, short_r, rtt_bench.model);
+  check(silent.mask == 0xFFFFFFFFu && (silent.value & 0x3F7F0000u) == 0 && (silent.value & 7) != kUp,
+        "PORT_STATUS of a port that never echoed reads r 0 and delay 0 under a full mask");
+  check(above.mask == 0xFFFFFFFFu && (above.value & 7) == kRttErr && ((above.value >> 16) & 0x7F) == 20 &&
+            ((above.value >> 24) & 0x3F) == 0,
+        "PORT_STATUS after an echo above R reads that r with delay 0 under a full mask");
 }
 
 }  // namespace
