@@ -1490,6 +1490,7 @@ void Bench::run_traffic() {
       else
         reset_core(*event.reset);
       configure();
+      if (spec_.check("status")) check_status_after_reset();
       if (wait_links_up(kBringUpLimit)) figure("links up again at slot", std::to_string(all_up_slot_));
     }
   }
@@ -2249,6 +2250,19 @@ bool Bench::drained() const {
   return true;
 }
 
+// PORT_STATUS of every port, read in turn once the configuration after a core
+// reset is written, while the links come up. r and delay are 0 until the first
+// echo of a port.
+void Bench::check_status_after_reset() {
+  for (int p = 0; p < kPorts && !stop_ && model_; ++p) {
+    const uint32_t address = LPS_PORT_REG(p, LPS_PORT_STATUS);
+    std::ostringstream where;
+    where << "read " << hex32(address) << " after core reset (slot " << dut_slot_ << ")";
+    model_read(address, 0xFFFFFFFFu, where.str(), true);
+  }
+  figure("PORT_STATUS after core reset", "read on every port by slot " + std::to_string(dut_slot_));
+}
+
 void Bench::check_status_registers() {
   const uint32_t build = reg_read(LPS_BUILD_ID);
   const uint32_t want_build = registers_->build_id();
@@ -2256,6 +2270,16 @@ void Bench::check_status_registers() {
 
   int wrong = 0;
   for (int p = 0; p < kPorts && !stop_; ++p) {
+    // An echo of a port in LINK_RTT_ERR can fall within the access, so such
+    // a port is compared with the model in phase 4 of the slots it spans.
+    if (spec_.never_up(p) && model_) {
+      const long errors = errors_;
+      std::ostringstream where;
+      where << "read " << hex32(LPS_PORT_REG(p, LPS_PORT_STATUS)) << " of a port that never comes up";
+      model_read(LPS_PORT_REG(p, LPS_PORT_STATUS), 0xFFFFFFFFu, where.str(), true);
+      if (errors_ != errors) ++wrong;
+      continue;
+    }
     const uint32_t status = reg_read(LPS_PORT_REG(p, LPS_PORT_STATUS));
     const uint32_t state = lps_field_get(status, LPS_PORT_STATUS_STATE_MASK, LPS_PORT_STATUS_STATE_SHIFT);
     const int rtt = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_RTT_MASK, LPS_PORT_STATUS_RTT_SHIFT));
@@ -2305,11 +2329,16 @@ void Bench::check_ports() {
   };
 
   // Runs not yet told apart by the outputs may differ in their link events.
-  struct Seen { uint32_t flags; int state; };
+  // State, r and delay change together at an echo, so they must match one
+  // view. r and delay keep their values outside LINK_UP and are 0 until the
+  // first echo after core reset.
+  struct Seen { uint32_t flags; int state; int rtt; int delay; };
+  const auto view_of = [&](const lps::Model& model, int p) {
+    return Seen{flags_of(model, p), model.link_state(p), model.rtt(p), model.delay(p)};
+  };
   const auto views = [&](int p) {
-    std::vector<Seen> list{{flags_of(*model_, p), model_->link_state(p)}};
-    for (const Candidate& candidate : live_)
-      list.push_back({flags_of(*candidate.model, p), candidate.model->link_state(p)});
+    std::vector<Seen> list{view_of(*model_, p)};
+    for (const Candidate& candidate : live_) list.push_back(view_of(*candidate.model, p));
     return list;
   };
   const auto flags = [&](int p) { return flags_of(*model_, p); };
@@ -2326,11 +2355,8 @@ void Bench::check_ports() {
     const uint32_t flags_after = flags(p);
     for (const Seen& view : views(p)) accepted.push_back(view);
     const uint32_t flags_seen = status & kFlagMask;
-    const int state_seen = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_STATE_MASK, LPS_PORT_STATUS_STATE_SHIFT));
     const bool flags_known = std::any_of(accepted.begin(), accepted.end(),
                                          [&](const Seen& view) { return view.flags == flags_seen; });
-    const bool state_known = std::any_of(accepted.begin(), accepted.end(),
-                                         [&](const Seen& view) { return view.state == state_seen; });
     if (!flags_known) {
       std::ostringstream text;
       text << "port " << p << " PORT_STATUS flags " << hex32(flags_seen) << ", model " << hex32(flags_before)
@@ -2341,7 +2367,10 @@ void Bench::check_ports() {
     const int state = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_STATE_MASK, LPS_PORT_STATUS_STATE_SHIFT));
     const int rtt = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_RTT_MASK, LPS_PORT_STATUS_RTT_SHIFT));
     const int delay = static_cast<int>(lps_field_get(status, LPS_PORT_STATUS_DELAY_MASK, LPS_PORT_STATUS_DELAY_SHIFT));
-    bool right = state_known;
+    const bool right_view = std::any_of(accepted.begin(), accepted.end(), [&](const Seen& view) {
+      return view.state == state && view.rtt == rtt && view.delay == delay;
+    });
+    bool right = right_view;
     if (state == LPS_LINK_UP && state_after == LPS_LINK_UP)
       right &= rtt == model_->rtt(p) && delay == model_->delay(p);
     if (!right) {
@@ -2716,6 +2745,7 @@ bool Bench::run() {
 
   reset_both();
   configure();
+  if (spec_.check("status")) check_status_after_reset();
   if (wait_links_up(kBringUpLimit)) {
     figure("all links up at slot", std::to_string(all_up_slot_));
     if (spec_.check("status")) check_status_registers();

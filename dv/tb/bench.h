@@ -189,6 +189,7 @@ class Bench {
   void mismatch(int port, const std::string& what, uint64_t expected, uint64_t seen);
   bool drained() const;
   bool held(int output, long tslot) const;
+  void check_status_after_reset();
   void check_status_registers();
   void check_ports();
   void check_counters();
