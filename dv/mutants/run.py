@@ -55,7 +55,8 @@ DRAWS = [(1, "f63e6de783593566c68d3444cd8022de8e5c9644"),
          (85, "a4817b83903ed9c4748ef4fddc85944ec28dcffb"),
          (86, "543a4b6f52732d2fb8a925757e22c04b96dacd49"),
          (88, "7646be7497c7e419513c2e8c990eb95a1ab85df6"),
-         (91, "a27c283cea506bd3a3b9e8f7a6dc131fa3c8ca12")]
+         (91, "a27c283cea506bd3a3b9e8f7a6dc131fa3c8ca12"),
+         (93, "e674edf54e8c06012dbf258c7b6b61a557a5fab7")]
 
 # A row whose line an edit left with too little unchanged context to follow is
 # placed again by hand, by id, with the commit of that check and its line there.

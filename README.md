@@ -243,7 +243,7 @@ The implementation figures below were measured on the shipped builds at
 | iq8 netlist with its RAMs as 15 ASAP7 fake macros, current RTL | `make gls-synth` | 86,800 cells |
 | Reset distribution of the iq8 netlist, with `rst_n` loading only the root, the root only the copies and each unit behind one copy | `make gls-reset` | 1 root and 14 copies (the flopless IQ credit unit loses its copy) |
 | Control outputs of the iq8 netlist after reset from X, Icarus, with the fake-macro models | `make gls-xcheck` | every one known, and `slot_start`, `tx_valid` and the `xbar_cfg` valid bits as the specification gives them in reset and in 1,200 `clk` and 240 `pclk` cycles after the release |
-| iq8 cases on the netlist in Verilator, compared slot by slot with the reference model | `make gls-cases` | 59 of 59 pass |
+| iq8 cases on the netlist in Verilator, compared slot by slot with the reference model | `make gls-cases` | 59 of 59 pass, run before the last four iq8 cases were added |
 | `make gls` from an empty build folder, before `gls-reset` was part of it | `make gls` | 12 min 12 s wall at a machine load of 7 to 10, 2.2 GB peak |
 
 ## Verification
@@ -253,7 +253,7 @@ The verification items are listed in the following table.
 | Item | Where | State |
 |---|---|---|
 | Reference model, written from the specification only | `dv/model` | Runs in every top-level case, self-test in `test-model` |
-| Top-level testbench with line cards, links with delay and error injection, crossbar, egress buffers, credit check, and a register model that predicts every APB read, CREDIT and PORT_STATUS included during traffic | `dv/tb`, `dv/tests/cases` | 116 cases on four builds (59 iq8, 49 cioq8, 5 iq64, 3 cioq2), no known failures |
+| Top-level testbench with line cards, links with delay and error injection, crossbar, egress buffers, credit check, and a register model that predicts every APB read, CREDIT and PORT_STATUS included during traffic | `dv/tb`, `dv/tests/cases` | 124 cases on four builds (63 iq8, 53 cioq8, 5 iq64, 3 cioq2), no known failures |
 | Protocol models of the control link and the image pipeline | `dv/protocol` | `make model`, outside CI. Their counterexamples are cases |
 | VOQ image unit testbench with its own model | `dv/unit/voq_image` | In `make test` |
 | Register block and link receiver unit testbenches | `dv/unit/csr` | In `make test` |
@@ -262,8 +262,8 @@ The verification items are listed in the following table.
 | Formal proofs of request and match at 4 ports and 2 classes, with one and two engines | `dv/formal` | In `make formal` |
 | Line, branch and cover-point coverage | `dv/coverage` | In `make coverage` |
 | Simulation models of the ASAP7 fake macros, checked against the pins of their LEF and Liberty views, and the RAM wrapper unit test run on them | `dv/gls/macros` | Pin check in `make gls`. Unit test `test-unit-ram-macros` in `make test` |
-| Gate-level checks of the iq8 netlist with its RAMs as fake macros | `dv/gls` | `make gls`, outside CI. On the current RTL the check from X in Icarus passes, and all 59 iq8 cases pass on the netlist in Verilator |
-| Mutant table of 32 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 28 killed, 4 proved equivalent by eqy, none waived. Rows M28 and M37 of `lps_csr` and M79 of `lps_itm_csr`, whose lines are gone, were replaced by the drawn rows M88 to M90. Rows M91 and M92 of the core reset distribution `lps_reset` were drawn later and are killed by `reset_release_p8` (`dv/mutants/README.rst`). The table also holds the 30 ITM rows |
+| Gate-level checks of the iq8 netlist with its RAMs as fake macros | `dv/gls` | `make gls`, outside CI. On the current RTL the check from X in Icarus passes, and the 59 iq8 cases of its last run pass on the netlist in Verilator. The four iq8 cases added since have not been run on the netlist |
+| Mutant table of 33 deliberate test bugs on the 8-port builds and unit testbenches | `dv/mutants` | In `make test`. 29 killed, 4 proved equivalent by eqy, none waived. Rows M28 and M37 of `lps_csr` and M79 of `lps_itm_csr`, whose lines are gone, were replaced by the drawn rows M88 to M90. Rows M91 and M92 of the core reset distribution `lps_reset` were drawn later and are killed by `reset_release_p8`. Row M93, a reset value of the measured RTT in `lps_link_rx` that no earlier test showed, is killed by `rtt_reset_status_p8` (`dv/mutants/README.rst`). The table also holds the 30 ITM rows |
 
 ## Known issues
 
@@ -276,6 +276,7 @@ loss, duplication or corruption of cells or a hang.
 | `make pnr` has not run through its whole list in one run | The last run completed ten of the eleven units with the release rule met and was stopped in the detailed routing of `voq_image_iq8`, whose router takes 19 GB. `voq_image_iq8` has a passing run of its own on the same unit RTL (`make pnr-voq_image_iq8`). `credit_cioq8` did not finish detailed routing in two attempts on earlier RTL and is left out of the list. The full-size `align` and `grant_tx` did not route and are laid out at 8 ports. The figures are in `syn/README.rst`, section 9 |
 | The registered reset distribution is not laid out at full size or routed | Before placement every stage meets one `clk` cycle through ideal trees of 16 loads (1,648 ps recovery, `make synth-iq64`, `make synth-cioq2`). The layout probe of 72 copies with leaves round a 730 um die meets recovery after global routing with 621.2 ps at WC at its worst stage, against 23.5 ps for the same leaves reset from the port (`make pnr-grt-probes`). The routed probes did not finish in two attempts (`syn/README.rst`, section 9.9). The unit layouts time each unit's reset as a port with a 625 ps input delay |
 | The service bound is not proved for the deficit order between several weighted classes | The formal configuration has 2 classes, so one weighted class. The bound is proved with one engine and with two (`dv/formal/README.rst`) |
+| Some register read fields are left uncompared by the testbench | A case read of SLOT compares bits 15:0 only, so its reserved bits are never checked. While IMG_DATA reads valid 0, its *I* and *N* are not compared with the counts of the previous read. A valid IMG_DATA read of a VOQ whose count changed during the pending read is accepted whatever it holds, and the rotating image probe (`imgport`) compares *I* alone. The reserved bits of PORT_STATUS are compared by the reads during traffic and after core reset, but not by the end-of-case `ports` check (`dv/tb/README.rst`) |
 | The gate-level case runs on the iq8 netlist only | cioq8 and the 64-port builds have not been run on a netlist, and both netlist simulations use zero delays (`dv/gls/README.rst`) |
 
 # Lipsia-ITM
